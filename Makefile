@@ -1,0 +1,80 @@
+# ============================================================================
+# Makefile : Normanton-TM lint, elaboration and tests
+# ============================================================================
+SHELL      := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+BUILD      ?= build
+VERILATOR  ?= verilator
+SLANG      ?= slang
+YOSYS      ?= yosys
+export TMPDIR ?= /tmp
+
+RTL_BUILDS := full reduced
+
+# Unit lint tops, each as name:top:file-list:parameters
+LINT_UNITS :=
+TESTS      :=
+
+.PHONY: all lint elab test tools
+all: lint elab test
+
+tools:
+	@for tool in $(VERILATOR) $(SLANG) $(YOSYS) g++; do \
+	  command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; \
+	done
+
+include $(sort $(wildcard dv/*/test.mk))
+
+# ----------------------------------------------------------------------------
+# Lint
+# ----------------------------------------------------------------------------
+LINT_STAMPS := $(foreach b,$(RTL_BUILDS),$(BUILD)/lint/top_$(b).ok) \
+               $(foreach u,$(LINT_UNITS),$(BUILD)/lint/unit_$(word 1,$(subst :, ,$(u))).ok)
+
+lint: tools $(LINT_STAMPS)
+
+$(BUILD)/lint/top_%.ok: FORCE
+	@mkdir -p $(@D)
+	$(VERILATOR) --lint-only -Wall -Wno-fatal --Werror-WIDTH rtl/nmt_lint.vlt -f rtl/nmt_$*.f --top-module nmt_top 2>&1 | tee $(BUILD)/lint/verilator_top_$*.log
+	@! grep -q '^%Warning\|^%Error' $(BUILD)/lint/verilator_top_$*.log
+	$(SLANG) -q --top nmt_top -f rtl/nmt_$*.f 2>&1 | tee $(BUILD)/lint/slang_top_$*.log
+	@touch $@
+
+$(BUILD)/lint/unit_%.ok: FORCE
+	@mkdir -p $(@D)
+	@spec='$(filter $*:%,$(LINT_UNITS))'; set -- $${spec//:/ }; \
+	  top=$$2; flist=$$3; shift 3; params=""; for p in "$$@"; do params="$$params -G$$p"; done; \
+	  $(VERILATOR) --lint-only -Wall -Wno-fatal rtl/nmt_lint.vlt -f $$flist --top-module $$top $$params 2>&1 | tee $(BUILD)/lint/verilator_unit_$*.log; \
+	  ! grep -q '^%Warning\|^%Error' $(BUILD)/lint/verilator_unit_$*.log; \
+	  $(SLANG) -q --top $$top -f $$flist $${params//-G/-G } 2>&1 | tee $(BUILD)/lint/slang_unit_$*.log
+	@touch $@
+
+# ----------------------------------------------------------------------------
+# Elaboration
+# ----------------------------------------------------------------------------
+elab: tools $(foreach b,$(RTL_BUILDS),$(BUILD)/elab/top_$(b).ok)
+
+$(BUILD)/elab/top_%.ok: FORCE syn/elab.tcl
+	@mkdir -p $(@D)
+	NMT_FLIST=rtl/nmt_$*.f $(YOSYS) -q -l $(BUILD)/elab/yosys_$*.log -c syn/elab.tcl
+	@touch $@
+
+# ----------------------------------------------------------------------------
+# Tests
+# ----------------------------------------------------------------------------
+test: tools $(TESTS)
+
+.PHONY: FORCE
+FORCE:
+
+# ----------------------------------------------------------------------------
+# Formatting
+# ----------------------------------------------------------------------------
+RTL_SOURCES := $(shell find rtl -name '*.sv')
+
+.PHONY: format format-check
+format:
+	verible-verilog-format --flagfile=.verible-format --inplace $(RTL_SOURCES)
+
+format-check:
+	verible-verilog-format --flagfile=.verible-format --verify $(RTL_SOURCES)

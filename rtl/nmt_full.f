@@ -1,0 +1,3 @@
+rtl/nmt_pkg.sv
+-f rtl/nmt_units.f
+rtl/nmt_top.sv

@@ -1,0 +1,1 @@
+rtl/if/nmt_olist_if.sv
