@@ -62,7 +62,20 @@ $(BUILD)/elab/top_%.ok: FORCE syn/elab.tcl
 # ----------------------------------------------------------------------------
 # Tests
 # ----------------------------------------------------------------------------
-test: tools $(TESTS)
+# Tests that fail on the current design stay in the suite. Each one listed
+# here must have an entry in doc/known_issues.rst, and a listed test that
+# starts to pass fails the run so that the list stays true.
+KNOWN_FAIL :=
+
+test: tools $(filter-out $(KNOWN_FAIL),$(TESTS))
+	@for known in $(filter $(KNOWN_FAIL),$(TESTS)); do \
+	  grep -q "$$known" doc/known_issues.rst || { echo "$$known is not in doc/known_issues.rst"; exit 1; }; \
+	  if $(MAKE) --no-print-directory $$known; then \
+	    echo "$$known passes but is listed in KNOWN_FAIL"; exit 1; \
+	  else \
+	    echo "KNOWN ISSUE: $$known fails, as listed in doc/known_issues.rst"; \
+	  fi; \
+	done
 
 .PHONY: FORCE
 FORCE:
@@ -77,4 +90,6 @@ format:
 	verible-verilog-format --flagfile=.verible-format --inplace $(RTL_SOURCES)
 
 format-check:
-	verible-verilog-format --flagfile=.verible-format --verify $(RTL_SOURCES)
+	@for file in $(RTL_SOURCES); do \
+	  verible-verilog-format --flagfile=.verible-format --verify $$file || exit 1; \
+	done

@@ -1,1 +1,2 @@
+-f rtl/common/common.f
 rtl/if/nmt_olist_if.sv

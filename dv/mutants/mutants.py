@@ -1,0 +1,403 @@
+#!/usr/bin/env python3
+# ============================================================================
+# mutants.py : draw, apply and run one-line RTL mutants
+# ============================================================================
+import argparse
+import concurrent.futures
+import hashlib
+import os
+import re
+import shutil
+import subprocess
+import sys
+import tempfile
+
+ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
+TABLE = os.path.join("dv", "mutants", "mutants.tsv")
+WAIVERS = os.path.join("dv", "mutants", "waivers.tsv")
+COLUMNS = ["id", "file", "line", "old", "new", "test"]
+MAX_WAIVERS = 2
+TABLE_HEAD = (
+    "# Deliberate test bugs planted for mutation testing. Each row is applied\n"
+    "# only to a copy of the repository under build/mutants/, never to the\n"
+    "# product tree, and its test must fail on that copy.\n"
+)
+
+# Evidence that a test failed on a check rather than on the build
+KILL_EVIDENCE = re.compile(r"TEST FAILED|Assertion failed|%Fatal|watchdog")
+
+# ----------------------------------------------------------------------------
+# Line selection
+# ----------------------------------------------------------------------------
+DECLARATION_WORDS = {
+    "logic", "wire", "reg", "bit", "byte", "int", "integer", "longint", "string",
+    "localparam", "parameter", "input", "output", "inout", "typedef", "struct",
+    "enum", "module", "endmodule", "function", "endfunction", "task", "endtask",
+    "genvar", "import", "package", "endpackage", "interface", "endinterface",
+    "modport", "bind", "for", "initial", "final",
+}
+KEYWORDS = {
+    "if", "else", "assign", "begin", "end", "case", "endcase", "default",
+    "always_ff", "always_comb", "always_latch", "posedge", "negedge", "or",
+    "unique", "priority", "inside",
+}
+SIMULATION_ONLY = re.compile(r"^`(ifdef\s+VERILATOR|ifndef\s+SYNTHESIS)\b")
+
+
+def code_part(text):
+    return text.split("//", 1)[0].strip()
+
+
+def holds_logic(text):
+    code = code_part(text)
+    if not code or code.startswith(("`", ".", "*", "/*")) or "$" in code:
+        return False
+    first = re.match(r"[A-Za-z_]\w*", code)
+    if first and first.group(0) in DECLARATION_WORDS:
+        return False
+    # A generate condition names only parameters, which are upper case.
+    body = re.sub(r":\s*g_\w+\s*$", "", code)
+    names = set(re.findall(r"(?<!['\w])[a-z_]\w*", body)) - KEYWORDS
+    return bool(names)
+
+
+def logic_lines(path):
+    lines = []
+    skip_depth = 0
+    with open(os.path.join(ROOT, path)) as handle:
+        for number, text in enumerate(handle, start=1):
+            stripped = text.strip()
+            if skip_depth:
+                if stripped.startswith(("`ifdef", "`ifndef")):
+                    skip_depth += 1
+                elif stripped.startswith(("`endif", "`else")):
+                    skip_depth -= 1
+                continue
+            if SIMULATION_ONLY.match(stripped):
+                skip_depth = 1
+                continue
+            if holds_logic(stripped):
+                lines.append((number, stripped))
+    return lines
+
+
+# ----------------------------------------------------------------------------
+# Fault operators, in a fixed order
+# ----------------------------------------------------------------------------
+def expression_start(code):
+    """Index where the right-hand side or condition starts."""
+    assignment = re.match(r"\s*(assign\s+)?[\w.\[\]:+\-' ]+?\s*(<=|=)(?!=)\s*", code)
+    if assignment and not code.lstrip().startswith(("if", "else")):
+        return assignment.end()
+    return 0
+
+
+def swap_first(code, table):
+    start = expression_start(code)
+    pattern = "|".join(re.escape(key) for key in table)
+    match = re.compile(pattern).search(code, start)
+    if not match:
+        return None
+    return code[:match.start()] + table[match.group(0)] + code[match.end():]
+
+
+def op_equality(code):
+    return swap_first(code, {"==": "!=", "!=": "=="})
+
+
+def op_relation(code):
+    start = expression_start(code)
+    match = re.compile(r"(?<![<>=!])(<=|>=|<|>)(?![<>=])").search(code, start)
+    if not match or match.group(0) in ("<", ">") and code[match.start() - 1:match.start()] == "-":
+        return None
+    swapped = {"<": "<=", "<=": "<", ">": ">=", ">=": ">"}[match.group(0)]
+    return code[:match.start()] + swapped + code[match.end():]
+
+
+def op_and_or(code):
+    return swap_first(code, {"&&": "||", "||": "&&", " & ": " | ", " | ": " & "})
+
+
+def op_invert(code):
+    match = re.match(r"((?:end\s+)?(?:else\s+)?if\s*)\((.*)\)(\s*begin.*)?$", code)
+    if not match:
+        return None
+    return "%s(!(%s))%s" % (match.group(1), match.group(2), match.group(3) or "")
+
+
+def op_plus_minus(code):
+    return swap_first(code, {" + ": " - ", " - ": " + "})
+
+
+def op_one_zero(code):
+    start = expression_start(code)
+    match = re.compile(r"1'b1|'\(1\)|(?<![\w'])'1\b").search(code, start)
+    if not match:
+        return None
+    zero = {"1'b1": "1'b0", "'(1)": "'(0)", "'1": "'0"}[match.group(0)]
+    return code[:match.start()] + zero + code[match.end():]
+
+
+def op_reset_bit(code):
+    match = re.match(r"(.*<=\s*)([A-Z][A-Z0-9_]*|\d+'[bdh][0-9a-fA-F_]*[1-9a-fA-F][0-9a-fA-F_]*)\s*;$",
+                     code)
+    if not match:
+        return None
+    return "%s(%s & ~1);" % (match.group(1), match.group(2))
+
+
+def op_ternary(code):
+    match = re.match(r"(.*\?\s*)(.+?)(\s*:\s*)(.+?)(\s*;)$", code)
+    if not match or code.count("?") != 1:
+        return None
+    first, second = match.group(2), match.group(4)
+    for part in (first, second):
+        if part.count("[") != part.count("]") or part.count("(") != part.count(")"):
+            return None
+    return match.group(1) + second + match.group(3) + first + match.group(5)
+
+
+OPERATORS = [
+    op_equality, op_relation, op_and_or, op_invert, op_plus_minus, op_one_zero,
+    op_reset_bit, op_ternary,
+]
+
+
+def mutations(text):
+    code = code_part(text)
+    found = []
+    for operator in OPERATORS:
+        changed = operator(code)
+        if changed and changed != code:
+            found.append(changed)
+    return found
+
+
+# ----------------------------------------------------------------------------
+# Table
+# ----------------------------------------------------------------------------
+def read_table():
+    rows = []
+    path = os.path.join(ROOT, TABLE)
+    if not os.path.exists(path):
+        return rows
+    with open(path) as handle:
+        for text in handle:
+            if text.startswith("#") or not text.strip():
+                continue
+            fields = text.rstrip("\n").split("\t")
+            if fields == COLUMNS:
+                continue
+            rows.append(dict(zip(COLUMNS, fields)))
+    return rows
+
+
+def read_waivers():
+    waivers = {}
+    path = os.path.join(ROOT, WAIVERS)
+    if os.path.exists(path):
+        with open(path) as handle:
+            for text in handle:
+                if text.startswith("#") or not text.strip():
+                    continue
+                mutant, _, reason = text.rstrip("\n").partition("\t")
+                if not reason.strip():
+                    sys.exit("waiver %s has no reason" % mutant)
+                waivers[mutant] = reason
+    if len(waivers) > MAX_WAIVERS:
+        sys.exit("%d waivers, at most %d are allowed" % (len(waivers), MAX_WAIVERS))
+    return waivers
+
+
+def seeded_bytes(seed, size=1 << 20):
+    stream = bytearray()
+    counter = 0
+    while len(stream) < size:
+        stream += hashlib.sha256(("%s:%d" % (seed, counter)).encode()).digest()
+        counter += 1
+    return bytes(stream)
+
+
+def draw(args):
+    rows = read_table()
+    taken = {(row["file"], row["line"]) for row in rows}
+    targets = dict(item.split("=", 1) for item in args.units)
+
+    candidates = []
+    for path in targets:
+        for number, text in logic_lines(path):
+            if (path, str(number)) not in taken and mutations(text):
+                candidates.append("%s:%d" % (path, number))
+
+    with tempfile.NamedTemporaryFile() as source:
+        source.write(seeded_bytes(args.seed))
+        source.flush()
+        order = subprocess.run(
+            ["shuf", "--random-source=" + source.name],
+            input="\n".join(candidates) + "\n", capture_output=True, text=True, check=True,
+        ).stdout.split()
+
+    next_id = 1 + max([int(row["id"][1:]) for row in rows] or [0])
+    added = []
+    for entry in order[:args.count]:
+        path, number = entry.rsplit(":", 1)
+        text = logic_lines(path)
+        old = dict(text)[int(number)]
+        choices = mutations(old)
+        new = choices[next_id % len(choices)]
+        added.append(["m%03d" % next_id, path, number, code_part(old), new, targets[path]])
+        next_id += 1
+
+    path = os.path.join(ROOT, TABLE)
+    fresh = not os.path.exists(path)
+    with open(path, "a") as handle:
+        if fresh:
+            handle.write(TABLE_HEAD)
+            handle.write("\t".join(COLUMNS) + "\n")
+        handle.write("# draw --seed %s --count %d %s\n" % (args.seed, args.count,
+                                                          " ".join(args.units)))
+        for row in added:
+            handle.write("\t".join(row) + "\n")
+            print("added " + " | ".join(row))
+
+
+# ----------------------------------------------------------------------------
+# Run
+# ----------------------------------------------------------------------------
+def source_files():
+    try:
+        listed = subprocess.run(
+            ["git", "ls-files", "--cached", "--others", "--exclude-standard"],
+            cwd=ROOT, capture_output=True, text=True, check=True,
+        ).stdout.split("\n")
+    except (OSError, subprocess.CalledProcessError):
+        listed = []
+        for folder, subfolders, names in os.walk(ROOT):
+            subfolders[:] = [name for name in subfolders if name not in (".git", "build")]
+            listed += [os.path.relpath(os.path.join(folder, name), ROOT) for name in names]
+    return [name for name in listed if name and not name.startswith("build/")
+            and os.path.isfile(os.path.join(ROOT, name))]
+
+
+def make_copy(folder):
+    shutil.rmtree(folder, ignore_errors=True)
+    for name in source_files():
+        target = os.path.join(folder, name)
+        os.makedirs(os.path.dirname(target), exist_ok=True)
+        shutil.copy2(os.path.join(ROOT, name), target)
+
+
+def apply(folder, row):
+    """Returns the line changed, or None when the old text is gone."""
+    path = os.path.join(folder, row["file"])
+    if not os.path.exists(path):
+        return None
+    with open(path) as handle:
+        lines = handle.readlines()
+    number = int(row["line"])
+    matches = [index for index, text in enumerate(lines) if code_part(text) == row["old"]]
+    if number - 1 not in matches:
+        if len(matches) != 1:
+            return None
+        number = matches[0] + 1
+    text = lines[number - 1]
+    indent = text[:len(text) - len(text.lstrip())]
+    comment = text.split("//", 1)[1] if "//" in text else None
+    lines[number - 1] = indent + row["new"] + (" //" + comment if comment else "\n")
+    with open(path, "w") as handle:
+        handle.writelines(lines)
+    return number
+
+
+def run_test(folder, test, log, timeout):
+    try:
+        with open(log, "w") as handle:
+            result = subprocess.run(["make", "-C", folder, "BUILD=build", test],
+                                    stdout=handle, stderr=subprocess.STDOUT, timeout=timeout)
+        return "pass" if result.returncode == 0 else "fail"
+    except subprocess.TimeoutExpired:
+        return "timeout"
+
+
+def run_mutant(build, row, timeout):
+    folder = os.path.join(build, row["id"])
+    make_copy(folder)
+    if apply(folder, row) is None:
+        return "gone"
+    log = os.path.join(build, row["id"] + ".log")
+    outcome = run_test(folder, row["test"], log, timeout)
+    if outcome == "pass":
+        return "survived"
+    if outcome == "timeout":
+        return "timeout"
+    with open(log, errors="replace") as handle:
+        return "killed" if KILL_EVIDENCE.search(handle.read()) else "no build"
+
+
+def run(args):
+    rows = read_table()
+    waivers = read_waivers()
+    if args.only:
+        rows = [row for row in rows if row["id"] in args.only]
+    if not rows:
+        sys.exit("no mutants in %s" % TABLE)
+    build = os.path.abspath(args.build)
+    os.makedirs(build, exist_ok=True)
+
+    # Each test must pass on the unchanged copy first.
+    baseline = os.path.join(build, "baseline")
+    make_copy(baseline)
+    for test in sorted({row["test"] for row in rows}):
+        log = os.path.join(build, "baseline-%s.log" % test)
+        if run_test(baseline, test, log, args.timeout) != "pass":
+            sys.exit("baseline %s does not pass, see %s" % (test, log))
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        verdicts = list(pool.map(lambda row: run_mutant(build, row, args.timeout), rows))
+
+    failures = 0
+    with open(os.path.join(build, "results.tsv"), "w") as results:
+        for row, verdict in zip(rows, verdicts):
+            note = ""
+            if verdict in ("survived", "timeout"):
+                if row["id"] in waivers:
+                    note = "waived: " + waivers[row["id"]]
+                else:
+                    failures += 1
+            elif verdict in ("gone", "no build"):
+                note = "remove this row from the table"
+            line = "%-5s %-9s %-12s %s:%s  %s" % (row["id"], verdict, row["test"], row["file"],
+                                                  row["line"], note)
+            print(line.rstrip())
+            results.write("\t".join([row["id"], verdict, note]) + "\n")
+
+    counts = {verdict: verdicts.count(verdict) for verdict in sorted(set(verdicts))}
+    print("mutants: %d, %s" % (len(rows), ", ".join("%s %d" % item for item in counts.items())))
+    if failures:
+        sys.exit("%d mutants not killed and not waived" % failures)
+
+
+def main():
+    parser = argparse.ArgumentParser(description="One-line RTL mutants")
+    commands = parser.add_subparsers(dest="command", required=True)
+
+    draw_parser = commands.add_parser("draw", help="append drawn mutants to the table")
+    draw_parser.add_argument("--seed", required=True, help="seed string for shuf")
+    draw_parser.add_argument("--count", type=int, required=True)
+    draw_parser.add_argument("units", nargs="+", metavar="FILE=TEST",
+                             help="unit file and the test target that must catch its mutants")
+    draw_parser.set_defaults(handler=draw)
+
+    run_parser = commands.add_parser("run", help="apply every mutant to a copy and run its test")
+    run_parser.add_argument("--build", default=os.path.join("build", "mutants"))
+    run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    run_parser.add_argument("--timeout", type=int, default=900, help="seconds per test")
+    run_parser.add_argument("--only", nargs="*", help="mutant ids to run")
+    run_parser.set_defaults(handler=run)
+
+    args = parser.parse_args()
+    args.handler(args)
+
+
+if __name__ == "__main__":
+    main()
