@@ -1,0 +1,1600 @@
+/* ============================================================================
+ * nmt_model.c : transaction-level reference model of Normanton-TM
+ * ============================================================================
+ */
+#include "nmt_model.h"
+
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+typedef __int128 s128;
+typedef unsigned __int128 u128;
+
+#define NONE       UINT32_MAX
+#define KEY_MASK   0xffffffu
+#define KEY_HALF   0x800000u
+#define TAG_FRAC   16
+#define TIME_FRAC  16
+#define REL_FRAC   22
+#define RATE_FRAC  26
+#define SIGMA_FRAC 24
+
+/* Steps of one cycle, in the order of section 7.2 */
+enum step {
+  STEP_BEGIN = 0,
+  STEP_REGISTER,
+  STEP_COMMAND,
+  STEP_RELEASE,
+  STEP_EVENT,
+  STEP_COMPLETION,
+  STEP_DECISION
+};
+
+enum input_kind {
+  IN_INCREMENT,
+  IN_ENABLE,
+  IN_CLASS,
+  IN_PAUSE,
+  IN_COMMAND,
+  IN_EVENT,
+  IN_COMPLETION
+};
+
+/* ----------------------------------------------------------------------------
+ * State
+ * ----------------------------------------------------------------------------
+ */
+typedef struct {
+  int      state;
+  int      removal_pending;
+  uint32_t tenant;
+  uint32_t rebase_from;
+  uint32_t inv_weight;
+  uint64_t start;
+  uint64_t finish;
+  uint32_t len;
+  uint32_t inv_rate;
+  u128     release;
+  uint64_t listed_seq;
+  uint64_t release_entry;
+  uint32_t prev;
+  uint32_t next;
+} mflow_t;
+
+typedef struct {
+  int      state;
+  uint32_t cls;
+  uint32_t inv_weight;
+  uint32_t sigma;
+  uint32_t rate;
+  uint32_t inv_rate;
+  uint32_t burst;
+  s128     tokens;
+  u128     fill_time;
+  uint64_t vtime;
+  uint64_t start;
+  uint64_t finish;
+  uint32_t head;
+  uint64_t listed_seq;
+  uint64_t release_entry;
+  uint32_t flow_first;
+  uint64_t weight_sum;
+  uint32_t flow_count;
+  uint32_t prev;
+  uint32_t next;
+} mtenant_t;
+
+typedef struct {
+  uint64_t cycle;
+  uint32_t len;
+} charge_t;
+
+typedef struct {
+  int      enabled;
+  int      paused;
+  int      shaping;
+  uint32_t sigma;
+  uint32_t rate;
+  uint32_t burst;
+  uint32_t limit;
+  s128     tokens;
+  uint32_t inflight;
+  uint64_t decisions;
+  uint64_t history[NMT_D_V + 1];
+  uint64_t last_w;
+  uint32_t tenant_first;
+  uint64_t weight_sum;
+
+  /* Charges waiting to land, in decision order */
+  charge_t *charges;
+  uint32_t  charge_head;
+  uint32_t  charge_count;
+  uint32_t  charge_size;
+} mclass_t;
+
+typedef struct {
+  int      tenant_entry;
+  uint32_t id;
+  u128     release;
+  uint64_t due_ns;
+  uint64_t stamp;
+  uint64_t due_cycle;
+} rentry_t;
+
+typedef struct {
+  uint64_t cycle;
+  int      step;
+  uint64_t seq;
+  int      kind;
+  uint32_t arg[9];
+  int      result;
+  int      done;
+} input_t;
+
+typedef struct {
+  uint32_t flows;
+  uint32_t tenants;
+
+  mflow_t   *flow;
+  mtenant_t *tenant;
+  mclass_t   cls[NMT_CLASSES];
+  int        block_enabled;
+
+  /* Cycle and step last run */
+  uint64_t cycle;
+  int      step;
+  u128     time;
+  uint32_t increment;
+  uint32_t inc_history[4];
+  uint64_t seq;
+  uint32_t errors;
+
+  /* Release list: not yet due (heap) and due (queue) */
+  rentry_t *pending;
+  uint32_t  pending_count;
+  uint32_t  pending_size;
+  rentry_t *due;
+  uint32_t  due_head;
+  uint32_t  due_count;
+  uint32_t  due_size;
+  uint64_t  last_release;
+  int       have_release;
+
+  /* Posted inputs */
+  input_t  *input;
+  uint64_t  input_count;
+  uint64_t  input_size;
+  uint64_t *heap;
+  uint64_t  heap_count;
+  uint64_t  heap_size;
+} model_t;
+
+static model_t model;
+
+/* ----------------------------------------------------------------------------
+ * Keys, tags and time
+ * ----------------------------------------------------------------------------
+ */
+static uint32_t key_of(uint64_t tag) { return (uint32_t)(tag >> TAG_FRAC) & KEY_MASK; }
+
+static int key_le(uint32_t a, uint32_t b) { return ((b - a) & KEY_MASK) < KEY_HALF; }
+
+static int key_lt(uint32_t a, uint32_t b) { return key_le(a, b) && a != b; }
+
+/* F is later than V only when it leads by 1 to 2^38 + 2^16 - 1 raw units,
+ * so that an old tag of a long-idle child never aliases. Not yet exercised
+ * beyond leads inside that window. */
+static int tag_later(uint64_t tag, uint64_t vtime) {
+  uint64_t lead = tag - vtime;
+
+  return lead >= 1 && lead < ((uint64_t)1 << 38) + ((uint64_t)1 << 16);
+}
+
+static uint64_t backlog_start(uint64_t finish, uint64_t vtime) {
+  return tag_later(finish, vtime) ? finish : vtime;
+}
+
+/* Later of two virtual times, wrap-safe over half the tag range */
+static uint64_t vtime_max(uint64_t a, uint64_t b) {
+  return b - a - 1 < ((uint64_t)1 << 63) - 1 ? b : a;
+}
+
+static uint64_t length_tag(uint32_t len, uint32_t inv_weight) {
+  return (uint64_t)len * inv_weight;
+}
+
+static uint64_t sigma_tag(uint32_t len, uint32_t sigma) {
+  return ((uint64_t)len * sigma) >> (SIGMA_FRAC - TAG_FRAC);
+}
+
+static uint64_t now_ns(void) { return (uint64_t)(model.time >> TIME_FRAC); }
+
+static u128 now_release(void) { return model.time << (REL_FRAC - TIME_FRAC); }
+
+static uint64_t ceil_release(u128 release) {
+  return (uint64_t)((release + (((u128)1 << REL_FRAC) - 1)) >> REL_FRAC);
+}
+
+/* Rebase of a reference tag between two parents */
+static uint64_t rebase(uint64_t tag, uint64_t v_old, uint64_t v_new) {
+  return v_new + (tag_later(tag, v_old) ? tag - v_old : 0);
+}
+
+static uint64_t weight_of(uint32_t inv_weight) {
+  return (((uint64_t)1 << 32) + inv_weight - 1) / inv_weight;
+}
+
+/* Class virtual time seen now, D_V decisions behind */
+static uint64_t class_vtime(const mclass_t *c) {
+  if (c->decisions <= NMT_D_V) return 0;
+  return c->history[(c->decisions - 1 - NMT_D_V) % (NMT_D_V + 1)];
+}
+
+/* ----------------------------------------------------------------------------
+ * Lists
+ * ----------------------------------------------------------------------------
+ */
+static void flow_list_insert(mtenant_t *t, uint32_t id) {
+  mflow_t *f = &model.flow[id];
+
+  f->prev = NONE;
+  f->next = t->flow_first;
+  if (t->flow_first != NONE) model.flow[t->flow_first].prev = id;
+  t->flow_first = id;
+}
+
+static void flow_list_remove(mtenant_t *t, uint32_t id) {
+  mflow_t *f = &model.flow[id];
+
+  if (f->prev != NONE)
+    model.flow[f->prev].next = f->next;
+  else
+    t->flow_first = f->next;
+  if (f->next != NONE) model.flow[f->next].prev = f->prev;
+  f->prev = NONE;
+  f->next = NONE;
+}
+
+static void tenant_list_insert(mclass_t *c, uint32_t id) {
+  mtenant_t *t = &model.tenant[id];
+
+  t->prev = NONE;
+  t->next = c->tenant_first;
+  if (c->tenant_first != NONE) model.tenant[c->tenant_first].prev = id;
+  c->tenant_first = id;
+}
+
+static void tenant_list_remove(mclass_t *c, uint32_t id) {
+  mtenant_t *t = &model.tenant[id];
+
+  if (t->prev != NONE)
+    model.tenant[t->prev].next = t->next;
+  else
+    c->tenant_first = t->next;
+  if (t->next != NONE) model.tenant[t->next].prev = t->prev;
+  t->prev = NONE;
+  t->next = NONE;
+}
+
+/* ----------------------------------------------------------------------------
+ * Choice of section 6.3
+ * ----------------------------------------------------------------------------
+ * Both levels use the same rule over (S, F, listing time) triples: clamp V
+ * up to the smallest S key, then take the smallest F key among the eligible
+ * children, earlier listing first.
+ */
+typedef struct {
+  uint64_t start;
+  uint64_t finish;
+  uint64_t seq;
+} child_t;
+
+static uint64_t clamp_vtime(uint64_t vtime, uint32_t min_start) {
+  uint64_t whole = vtime >> TAG_FRAC;
+
+  if (!key_lt(key_of(vtime), min_start)) return vtime;
+  whole += (min_start - (uint32_t)whole) & KEY_MASK;
+  return whole << TAG_FRAC;
+}
+
+static int better(const child_t *a, const child_t *b) {
+  uint32_t fa = key_of(a->finish);
+  uint32_t fb = key_of(b->finish);
+
+  if (fa != fb) return key_lt(fa, fb);
+  return a->seq < b->seq;
+}
+
+static uint32_t choose_flow(mtenant_t *t) {
+  uint32_t best = NONE;
+  uint32_t min_start = 0;
+  int      first = 1;
+  child_t  best_child = {0, 0, 0};
+
+  for (uint32_t id = t->flow_first; id != NONE; id = model.flow[id].next) {
+    uint32_t s = key_of(model.flow[id].start);
+
+    if (first || key_lt(s, min_start)) min_start = s;
+    first = 0;
+  }
+  if (first) return NONE;
+  t->vtime = clamp_vtime(t->vtime, min_start);
+
+  for (uint32_t id = t->flow_first; id != NONE; id = model.flow[id].next) {
+    mflow_t *f = &model.flow[id];
+    child_t  c = {f->start, f->finish, f->listed_seq};
+
+    if (!key_le(key_of(f->start), key_of(t->vtime))) continue;
+    if (best == NONE || better(&c, &best_child)) {
+      best = id;
+      best_child = c;
+    }
+  }
+  flow_list_remove(t, best);
+  return best;
+}
+
+static uint32_t choose_tenant(mclass_t *c, uint64_t *vtime) {
+  uint32_t best = NONE;
+  uint32_t min_start = 0;
+  int      first = 1;
+  child_t  best_child = {0, 0, 0};
+
+  for (uint32_t id = c->tenant_first; id != NONE; id = model.tenant[id].next) {
+    uint32_t s = key_of(model.tenant[id].start);
+
+    if (first || key_lt(s, min_start)) min_start = s;
+    first = 0;
+  }
+  if (first) return NONE;
+  *vtime = clamp_vtime(*vtime, min_start);
+
+  for (uint32_t id = c->tenant_first; id != NONE; id = model.tenant[id].next) {
+    mtenant_t *t = &model.tenant[id];
+    child_t    ch = {t->start, t->finish, t->listed_seq};
+
+    if (!key_le(key_of(t->start), key_of(*vtime))) continue;
+    if (best == NONE || better(&ch, &best_child)) {
+      best = id;
+      best_child = ch;
+    }
+  }
+  tenant_list_remove(c, best);
+  return best;
+}
+
+/* ----------------------------------------------------------------------------
+ * Release list
+ * ----------------------------------------------------------------------------
+ * Entries are ordered by release key (the ceiling of the release time) and
+ * then by stamp. Release horizons stay below 2^23 ns, so the full-width
+ * ceiling orders them as the wrap-safe key does.
+ */
+static int entry_before(const rentry_t *a, const rentry_t *b) {
+  if (a->due_ns != b->due_ns) return a->due_ns < b->due_ns;
+  return a->stamp < b->stamp;
+}
+
+static void heap_push_entry(rentry_t entry) {
+  uint32_t i;
+
+  if (model.pending_count == model.pending_size) {
+    model.pending_size = model.pending_size ? 2 * model.pending_size : 1024;
+    model.pending = (rentry_t *)realloc(model.pending, model.pending_size * sizeof(rentry_t));
+  }
+  i = model.pending_count++;
+  while (i && entry_before(&entry, &model.pending[(i - 1) / 2])) {
+    model.pending[i] = model.pending[(i - 1) / 2];
+    i = (i - 1) / 2;
+  }
+  model.pending[i] = entry;
+}
+
+static rentry_t heap_pop_entry(void) {
+  rentry_t top = model.pending[0];
+  rentry_t last = model.pending[--model.pending_count];
+  uint32_t i = 0;
+
+  for (;;) {
+    uint32_t child = 2 * i + 1;
+
+    if (child >= model.pending_count) break;
+    if (child + 1 < model.pending_count &&
+        entry_before(&model.pending[child + 1], &model.pending[child]))
+      child++;
+    if (!entry_before(&model.pending[child], &last)) break;
+    model.pending[i] = model.pending[child];
+    i = child;
+  }
+  if (model.pending_count) model.pending[i] = last;
+  return top;
+}
+
+static uint64_t release_push(int tenant_entry, uint32_t id, u128 release) {
+  rentry_t entry;
+
+  entry.tenant_entry = tenant_entry;
+  entry.id = id;
+  entry.release = release;
+  entry.due_ns = ceil_release(release);
+  entry.stamp = ++model.seq;
+  entry.due_cycle = 0;
+  heap_push_entry(entry);
+  return entry.stamp;
+}
+
+static void mark_due(void) {
+  while (model.pending_count && model.pending[0].due_ns <= now_ns()) {
+    rentry_t entry = heap_pop_entry();
+
+    entry.due_cycle = model.cycle;
+    if (model.due_count == model.due_size) {
+      uint32_t  size = model.due_size ? 2 * model.due_size : 1024;
+      rentry_t *grown = (rentry_t *)malloc(size * sizeof(rentry_t));
+
+      for (uint32_t k = 0; k < model.due_count; k++)
+        grown[k] = model.due[(model.due_head + k) % model.due_size];
+      free(model.due);
+      model.due = grown;
+      model.due_head = 0;
+      model.due_size = size;
+    }
+    model.due[(model.due_head + model.due_count++) % model.due_size] = entry;
+  }
+}
+
+/* ----------------------------------------------------------------------------
+ * Token buckets
+ * ----------------------------------------------------------------------------
+ */
+static void bucket_fill(mtenant_t *t) {
+  u128 elapsed;
+
+  if (!t->rate) return;
+  elapsed = model.time - t->fill_time;
+  /* Not yet exercised: the 2^34 ns saturation */
+  if (elapsed > ((u128)1 << (34 + TIME_FRAC))) elapsed = (u128)1 << (34 + TIME_FRAC);
+  t->tokens += (s128)(((u128)t->rate * elapsed) >> TIME_FRAC);
+  if (t->tokens > ((s128)t->burst << RATE_FRAC)) t->tokens = (s128)t->burst << RATE_FRAC;
+  t->fill_time = model.time;
+}
+
+/* now + deficit x inverse rate, rounded up to the release fraction */
+static u128 bucket_release(const mtenant_t *t) {
+  u128 deficit = (u128)(-t->tokens) * t->inv_rate;
+  u128 unit = (u128)1 << RATE_FRAC;
+
+  return now_release() + (deficit + unit - 1) / unit;
+}
+
+/* ----------------------------------------------------------------------------
+ * Tenant and flow routes
+ * ----------------------------------------------------------------------------
+ */
+static void tenant_list(uint32_t id) {
+  mtenant_t *t = &model.tenant[id];
+
+  t->state = NMT_TENANT_LISTED;
+  t->listed_seq = ++model.seq;
+  tenant_list_insert(&model.cls[t->cls], id);
+}
+
+static void tenant_unlist(uint32_t id) {
+  mtenant_t *t = &model.tenant[id];
+
+  if (t->state == NMT_TENANT_LISTED) tenant_list_remove(&model.cls[t->cls], id);
+}
+
+static void tenant_tag_new_backlog(mtenant_t *t) {
+  t->start = backlog_start(t->finish, class_vtime(&model.cls[t->cls]));
+  t->finish = t->start + length_tag(model.flow[t->head].len, t->inv_weight);
+}
+
+/* Inactive tenant with a new head: listed with tokens not negative,
+ * otherwise waiting for them */
+static void tenant_new_backlog(uint32_t id) {
+  mtenant_t *t = &model.tenant[id];
+
+  tenant_tag_new_backlog(t);
+  bucket_fill(t);
+  if (!t->rate || t->tokens >= 0) {
+    tenant_list(id);
+    return;
+  }
+  t->state = NMT_TENANT_WAITING;
+  t->release_entry = release_push(1, id, bucket_release(t));
+}
+
+/* A ready flow is tagged and placed (section 6.6). A flow that becomes the
+ * head without a choice clamps V_t to its own S. */
+static void flow_ready(uint32_t id, int new_backlog) {
+  mflow_t   *f = &model.flow[id];
+  mtenant_t *t = &model.tenant[f->tenant];
+
+  f->start = new_backlog ? backlog_start(f->finish, t->vtime) : f->finish;
+  f->finish = f->start + length_tag(f->len, f->inv_weight);
+
+  /* Not yet exercised: a waiting tenant without a head */
+  if (t->state == NMT_TENANT_INACTIVE ||
+      (t->state == NMT_TENANT_WAITING && t->head == NONE)) {
+    f->state = NMT_FLOW_HEAD;
+    t->head = id;
+    t->vtime = clamp_vtime(t->vtime, key_of(f->start));
+    if (t->state == NMT_TENANT_INACTIVE) tenant_new_backlog(f->tenant);
+    return;
+  }
+  f->state = NMT_FLOW_LISTED;
+  f->listed_seq = ++model.seq;
+  flow_list_insert(t, id);
+}
+
+/* A moved flow's reference tag follows it at its deferred rebase */
+static void flow_deferred_rebase(mflow_t *f) {
+  if (f->rebase_from == NONE) return;
+  f->finish = rebase(f->finish, model.tenant[f->rebase_from].vtime, model.tenant[f->tenant].vtime);
+  f->rebase_from = NONE;
+}
+
+/* A backlogged flow is ready at once when its release time is due */
+static void flow_backlog(uint32_t id, int new_backlog) {
+  mflow_t *f = &model.flow[id];
+
+  if (!f->inv_rate || ceil_release(f->release) <= now_ns()) {
+    flow_ready(id, new_backlog);
+    return;
+  }
+  f->state = NMT_FLOW_WAITING;
+  f->release_entry = release_push(0, id, f->release);
+}
+
+/* Withdrawal of an ungranted head: the next head is chosen as after a grant
+ * but without charges, and the rank follows the new head. A listed tenant
+ * left without flows goes inactive, a waiting one keeps its entry. Not yet
+ * exercised for a waiting tenant. */
+static void withdraw_head(uint32_t flow) {
+  uint32_t   id = model.flow[flow].tenant;
+  mtenant_t *t = &model.tenant[id];
+  uint32_t   next = choose_flow(t);
+
+  t->head = next;
+  if (next == NONE) {
+    if (t->state == NMT_TENANT_LISTED) {
+      tenant_unlist(id);
+      t->state = NMT_TENANT_INACTIVE;
+    }
+    return;
+  }
+  model.flow[next].state = NMT_FLOW_HEAD;
+  t->finish = t->start + length_tag(model.flow[next].len, t->inv_weight);
+  if (t->state == NMT_TENANT_LISTED) {
+    tenant_list_remove(&model.cls[t->cls], id);
+    tenant_list(id);
+  }
+}
+
+/* ----------------------------------------------------------------------------
+ * Releases
+ * ----------------------------------------------------------------------------
+ * A released tenant is listed without a further token check, because its
+ * release time already covers the deficit.
+ */
+static void apply_release(const rentry_t *entry) {
+  if (entry->tenant_entry) {
+    mtenant_t *t = &model.tenant[entry->id];
+
+    if (t->state != NMT_TENANT_WAITING || t->release_entry != entry->stamp) return;
+    if (t->head == NONE) {
+      t->state = NMT_TENANT_INACTIVE;
+      return;
+    }
+    tenant_tag_new_backlog(t);
+    tenant_list(entry->id);
+    return;
+  }
+  {
+    mflow_t *f = &model.flow[entry->id];
+
+    if (f->state != NMT_FLOW_WAITING || f->release_entry != entry->stamp) return;
+    if (f->removal_pending) {
+      f->state = NMT_FLOW_FREE;
+      f->removal_pending = 0;
+      return;
+    }
+    flow_deferred_rebase(f);
+    flow_ready(entry->id, 1);
+  }
+}
+
+static void release_step(void) {
+  rentry_t *head;
+  uint64_t  visible;
+
+  if (!model.due_count) return;
+  head = &model.due[model.due_head];
+  visible = head->due_cycle + NMT_N_REL;
+  if (model.have_release && model.last_release + 2 > visible) visible = model.last_release + 2;
+  if (visible != model.cycle) return;
+
+  model.last_release = model.cycle;
+  model.have_release = 1;
+  {
+    rentry_t entry = *head;
+
+    model.due_head = (model.due_head + 1) % model.due_size;
+    model.due_count--;
+    apply_release(&entry);
+  }
+}
+
+/* ----------------------------------------------------------------------------
+ * Events and completions
+ * ----------------------------------------------------------------------------
+ */
+static int apply_event(uint32_t id, uint32_t len, uint32_t flags) {
+  mflow_t *f;
+  int      post = (flags & NMT_EVT_POST_GRANT) != 0;
+  int      empty = (flags & NMT_EVT_EMPTY) != 0;
+
+  if (id >= model.flows || model.flow[id].state == NMT_FLOW_FREE) return NMT_ERR_EVT_FLOW;
+  if (empty && !post) return NMT_ERR_EVT_UNEXPECTED;
+  if (!empty && (len < NMT_LEN_MIN || len > NMT_LEN_MAX)) return NMT_ERR_EVT_LEN;
+  f = &model.flow[id];
+
+  switch (f->state) {
+    case NMT_FLOW_IDLE:
+      if (post) return NMT_ERR_EVT_UNEXPECTED;
+      f->len = len;
+      if (now_release() > f->release) f->release = now_release();
+      flow_backlog(id, 1);
+      return -1;
+
+    case NMT_FLOW_IN_SERVICE:
+      if (!post) return -1;
+      if (f->removal_pending) {
+        f->state = NMT_FLOW_FREE;
+        f->removal_pending = 0;
+        return -1;
+      }
+      if (empty) {
+        flow_deferred_rebase(f);
+        f->state = NMT_FLOW_IDLE;
+        return -1;
+      }
+      f->len = len;
+      if (f->rebase_from != NONE) {
+        flow_deferred_rebase(f);
+        flow_backlog(id, 1);
+      } else {
+        flow_backlog(id, 0);
+      }
+      return -1;
+
+    default:
+      return post ? NMT_ERR_EVT_UNEXPECTED : -1;
+  }
+}
+
+static int apply_completion(uint32_t cls, uint32_t bytes) {
+  mclass_t *c = &model.cls[cls];
+
+  if (bytes > c->inflight) {
+    c->inflight = 0;
+    return NMT_ERR_CPL_UNDERFLOW;
+  }
+  c->inflight -= bytes;
+  return -1;
+}
+
+static void land_charges(void) {
+  for (uint32_t k = 0; k < NMT_CLASSES; k++) {
+    mclass_t *c = &model.cls[k];
+
+    while (c->charge_count && c->charges[c->charge_head].cycle == model.cycle) {
+      uint32_t len = c->charges[c->charge_head].len;
+      uint64_t sum = (uint64_t)c->inflight + len;
+
+      c->tokens -= (s128)len << RATE_FRAC;
+      c->inflight = sum > 0xffffff ? 0xffffff : (uint32_t)sum;
+      c->charge_head = (c->charge_head + 1) % c->charge_size;
+      c->charge_count--;
+    }
+  }
+}
+
+static void push_charge(mclass_t *c, uint32_t len) {
+  if (c->charge_count == c->charge_size) {
+    uint32_t  size = c->charge_size ? 2 * c->charge_size : 64;
+    charge_t *grown = (charge_t *)malloc(size * sizeof(charge_t));
+
+    for (uint32_t k = 0; k < c->charge_count; k++)
+      grown[k] = c->charges[(c->charge_head + k) % c->charge_size];
+    free(c->charges);
+    c->charges = grown;
+    c->charge_head = 0;
+    c->charge_size = size;
+  }
+  {
+    charge_t *slot = &c->charges[(c->charge_head + c->charge_count++) % c->charge_size];
+
+    slot->cycle = model.cycle + NMT_N_VIS;
+    slot->len = len;
+  }
+}
+
+/* ----------------------------------------------------------------------------
+ * Commands
+ * ----------------------------------------------------------------------------
+ */
+static int rate_pair_ok(uint32_t rate, uint32_t inv_rate) {
+  u128 product;
+  u128 one = (u128)1 << 48;
+  u128 slack = (u128)1 << 36;
+
+  if (!rate && !inv_rate) return 1;
+  if (!rate || !inv_rate) return 0;
+  if (rate < NMT_RATE_MIN || rate > NMT_RATE_MAX) return 0;
+  if (inv_rate < NMT_RATE_MIN || inv_rate > NMT_RATE_MAX) return 0;
+  product = (u128)rate * inv_rate;
+  return product >= one && product <= one + slack;
+}
+
+static int pacing_ok(uint32_t inv_rate) {
+  return !inv_rate || (inv_rate >= NMT_RATE_MIN && inv_rate <= NMT_RATE_MAX);
+}
+
+static int weight_ok(uint32_t inv_weight) {
+  return inv_weight && inv_weight <= NMT_INV_WEIGHT_MAX;
+}
+
+static int sigma_ok(uint32_t sigma, uint64_t weight_sum) {
+  return (u128)sigma * weight_sum <= ((u128)1 << 40);
+}
+
+static int flow_is_live(uint32_t id) {
+  return model.flow[id].state != NMT_FLOW_FREE && !model.flow[id].removal_pending;
+}
+
+static int command_check(const uint32_t *a, uint32_t op) {
+  int flow_op = op == NMT_CMD_ADD_FLOW || op == NMT_CMD_REMOVE_FLOW || op == NMT_CMD_MOVE_FLOW ||
+                op == NMT_CMD_SET_FLOW_WEIGHT || op == NMT_CMD_SET_FLOW_RATE;
+  uint32_t tenant = NONE;
+  int      need_configured = 0;
+
+  if (op > NMT_CMD_FLUSH_TENANT) return NMT_CMD_ERR_OPCODE;
+  if (flow_op && a[0] >= model.flows) return NMT_CMD_ERR_FLOW_ID;
+
+  /* Tenant argument */
+  switch (op) {
+    case NMT_CMD_CFG_TENANT:
+    case NMT_CMD_SET_TENANT_WEIGHT:
+    case NMT_CMD_SET_TENANT_RATE:
+    case NMT_CMD_FLUSH_TENANT:
+      tenant = a[0];
+      need_configured = op != NMT_CMD_CFG_TENANT;
+      break;
+    case NMT_CMD_ADD_FLOW:
+    case NMT_CMD_MOVE_FLOW:
+      tenant = a[1];
+      need_configured = 1;
+      break;
+    default:
+      break;
+  }
+  if (tenant != NONE && tenant >= model.tenants) return NMT_CMD_ERR_TENANT_ID;
+  if (need_configured && model.tenant[tenant].state == NMT_TENANT_UNCONFIGURED)
+    return NMT_CMD_ERR_TENANT_ID;
+
+  /* A move to the flow's own tenant brings no flow, so a full tenant passes */
+  if (op == NMT_CMD_ADD_FLOW || op == NMT_CMD_MOVE_FLOW) {
+    int own = op == NMT_CMD_MOVE_FLOW && flow_is_live(a[0]) && model.flow[a[0]].tenant == tenant;
+
+    if (!own && model.tenant[tenant].flow_count >= NMT_TENANT_FLOWS) return NMT_CMD_ERR_TENANT_ID;
+  }
+  if (op == NMT_CMD_CFG_TENANT && a[1] >= NMT_CLASSES) return NMT_CMD_ERR_CLASS;
+
+  /* Inverse weights */
+  if ((op == NMT_CMD_CFG_TENANT || op == NMT_CMD_ADD_FLOW) && !weight_ok(a[2]))
+    return NMT_CMD_ERR_WEIGHT;
+  if ((op == NMT_CMD_SET_FLOW_WEIGHT || op == NMT_CMD_SET_TENANT_WEIGHT) && !weight_ok(a[1]))
+    return NMT_CMD_ERR_WEIGHT;
+
+  /* Sigma rule on the state the command would leave. A command on a free
+   * flow, or on one whose removal is pending, changes no weight sum. */
+  switch (op) {
+    case NMT_CMD_CFG_TENANT: {
+      mtenant_t *t = &model.tenant[tenant];
+      mclass_t  *c = &model.cls[a[1]];
+      uint64_t   class_sum = c->weight_sum + weight_of(a[2]);
+
+      if (t->state != NMT_TENANT_UNCONFIGURED && t->cls == a[1])
+        class_sum -= weight_of(t->inv_weight);
+      if (!sigma_ok(a[3], t->weight_sum) || !sigma_ok(c->sigma, class_sum))
+        return NMT_CMD_ERR_SIGMA;
+      break;
+    }
+    case NMT_CMD_ADD_FLOW: {
+      mtenant_t *t = &model.tenant[tenant];
+
+      if (model.flow[a[0]].state == NMT_FLOW_FREE &&
+          !sigma_ok(t->sigma, t->weight_sum + weight_of(a[2])))
+        return NMT_CMD_ERR_SIGMA;
+      break;
+    }
+    case NMT_CMD_MOVE_FLOW: {
+      mflow_t   *f = &model.flow[a[0]];
+      mtenant_t *t = &model.tenant[tenant];
+
+      if (flow_is_live(a[0]) && f->tenant != tenant &&
+          !sigma_ok(t->sigma, t->weight_sum + weight_of(f->inv_weight)))
+        return NMT_CMD_ERR_SIGMA;
+      break;
+    }
+    case NMT_CMD_SET_FLOW_WEIGHT: {
+      mflow_t *f = &model.flow[a[0]];
+
+      if (flow_is_live(a[0])) {
+        mtenant_t *t = &model.tenant[f->tenant];
+
+        if (!sigma_ok(t->sigma, t->weight_sum - weight_of(f->inv_weight) + weight_of(a[1])))
+          return NMT_CMD_ERR_SIGMA;
+      }
+      break;
+    }
+    case NMT_CMD_SET_TENANT_WEIGHT: {
+      mtenant_t *t = &model.tenant[tenant];
+      mclass_t  *c = &model.cls[t->cls];
+
+      if (!sigma_ok(c->sigma, c->weight_sum - weight_of(t->inv_weight) + weight_of(a[1])))
+        return NMT_CMD_ERR_SIGMA;
+      break;
+    }
+    default:
+      break;
+  }
+
+  /* Rates */
+  if (op == NMT_CMD_CFG_TENANT && !rate_pair_ok(a[4], a[5])) return NMT_CMD_ERR_RATE;
+  if (op == NMT_CMD_SET_TENANT_RATE && !rate_pair_ok(a[1], a[2])) return NMT_CMD_ERR_RATE;
+  if (op == NMT_CMD_ADD_FLOW && !pacing_ok(a[3])) return NMT_CMD_ERR_RATE;
+  if (op == NMT_CMD_SET_FLOW_RATE && !pacing_ok(a[1])) return NMT_CMD_ERR_RATE;
+
+  /* Flow state */
+  if (op == NMT_CMD_ADD_FLOW && model.flow[a[0]].state != NMT_FLOW_FREE)
+    return NMT_CMD_ERR_NOT_IDLE;
+  if (flow_op && op != NMT_CMD_ADD_FLOW) {
+    if (model.flow[a[0]].state == NMT_FLOW_FREE) return NMT_CMD_ERR_IDLE;
+    if (model.flow[a[0]].removal_pending) return NMT_CMD_ERR_NOT_READY;
+  }
+  return NMT_CMD_OK;
+}
+
+/* Takes a flow out of its tenant's weight sum and its place (remove) */
+static void remove_flow(uint32_t id) {
+  mflow_t   *f = &model.flow[id];
+  mtenant_t *t = &model.tenant[f->tenant];
+
+  t->weight_sum -= weight_of(f->inv_weight);
+  t->flow_count--;
+  switch (f->state) {
+    case NMT_FLOW_LISTED:
+      flow_list_remove(t, id);
+      f->state = NMT_FLOW_FREE;
+      break;
+    case NMT_FLOW_HEAD:
+      f->state = NMT_FLOW_FREE;
+      withdraw_head(id);
+      break;
+    case NMT_FLOW_IN_SERVICE:
+    case NMT_FLOW_WAITING:
+      f->removal_pending = 1;
+      break;
+    default:
+      f->state = NMT_FLOW_FREE;
+      break;
+  }
+}
+
+/* Not yet exercised: moves other than of a listed flow, and the deferred
+ * rebase */
+static void move_flow(uint32_t id, uint32_t tenant) {
+  mflow_t   *f = &model.flow[id];
+  uint32_t   old = f->tenant;
+  mtenant_t *from = &model.tenant[old];
+  mtenant_t *to = &model.tenant[tenant];
+
+  if (old == tenant) return;
+  from->weight_sum -= weight_of(f->inv_weight);
+  to->weight_sum += weight_of(f->inv_weight);
+  from->flow_count--;
+  to->flow_count++;
+
+  switch (f->state) {
+    case NMT_FLOW_IDLE:
+      f->finish = rebase(f->finish, from->vtime, to->vtime);
+      f->tenant = tenant;
+      break;
+
+    case NMT_FLOW_LISTED:
+    case NMT_FLOW_HEAD: {
+      /* The rebased S, taken before the withdrawal can clamp the old V_t,
+       * becomes the reference of a new backlog and so the new S */
+      uint64_t start = rebase(f->start, from->vtime, to->vtime);
+
+      if (f->state == NMT_FLOW_LISTED) {
+        flow_list_remove(from, id);
+      } else {
+        f->state = NMT_FLOW_IDLE;
+        withdraw_head(id);
+      }
+      f->finish = start;
+      f->tenant = tenant;
+      flow_ready(id, 1);
+      break;
+    }
+
+    default:
+      /* In service or waiting: rebased at the post-grant event or release */
+      if (f->rebase_from == NONE) f->rebase_from = old;
+      f->tenant = tenant;
+      break;
+  }
+}
+
+/* Not yet exercised on a backlogged flow */
+static void set_flow_weight(uint32_t id, uint32_t inv_weight) {
+  mflow_t   *f = &model.flow[id];
+  mtenant_t *t = &model.tenant[f->tenant];
+
+  t->weight_sum = t->weight_sum - weight_of(f->inv_weight) + weight_of(inv_weight);
+  f->inv_weight = inv_weight;
+  if (f->state == NMT_FLOW_LISTED) {
+    f->finish = f->start + length_tag(f->len, inv_weight);
+    f->listed_seq = ++model.seq;
+  } else if (f->state == NMT_FLOW_HEAD) {
+    f->finish = f->start + length_tag(f->len, inv_weight);
+  }
+}
+
+/* Bucket to E at the old rate, then capped at the new burst. Not yet
+ * exercised. */
+static void set_bucket(mtenant_t *t, uint32_t rate, uint32_t inv_rate, uint32_t burst) {
+  bucket_fill(t);
+  t->fill_time = model.time;
+  t->rate = rate;
+  t->inv_rate = inv_rate;
+  t->burst = burst;
+  if (t->tokens > ((s128)burst << RATE_FRAC)) t->tokens = (s128)burst << RATE_FRAC;
+}
+
+static void configure_tenant(uint32_t id, const uint32_t *a) {
+  mtenant_t *t = &model.tenant[id];
+  mclass_t  *c = &model.cls[a[1]];
+
+  if (t->state == NMT_TENANT_UNCONFIGURED) {
+    t->state = NMT_TENANT_INACTIVE;
+    t->cls = a[1];
+    t->inv_weight = a[2];
+    t->sigma = a[3];
+    t->rate = a[4];
+    t->inv_rate = a[5];
+    t->burst = a[6];
+    t->tokens = (s128)a[6] << RATE_FRAC;
+    t->fill_time = model.time;
+    t->finish = class_vtime(c);
+    t->head = NONE;
+    c->weight_sum += weight_of(a[2]);
+    return;
+  }
+
+  /* Not yet exercised: reconfiguration of a configured tenant */
+  model.cls[t->cls].weight_sum -= weight_of(t->inv_weight);
+  c->weight_sum += weight_of(a[2]);
+  set_bucket(t, a[4], a[5], a[6]);
+  t->sigma = a[3];
+  if (t->cls != a[1]) {
+    mclass_t *old = &model.cls[t->cls];
+    int       listed = t->state == NMT_TENANT_LISTED;
+    uint64_t  tag = listed ? t->start : t->finish;
+
+    if (listed) tenant_list_remove(old, id);
+    t->finish = rebase(tag, class_vtime(old), class_vtime(c));
+    t->cls = a[1];
+    t->inv_weight = a[2];
+    if (listed) {
+      t->start = backlog_start(t->finish, class_vtime(c));
+      t->finish = t->start + length_tag(model.flow[t->head].len, t->inv_weight);
+      tenant_list(id);
+    }
+    return;
+  }
+  t->inv_weight = a[2];
+}
+
+/* Not yet exercised */
+static void set_tenant_weight(uint32_t id, uint32_t inv_weight) {
+  mtenant_t *t = &model.tenant[id];
+  mclass_t  *c = &model.cls[t->cls];
+
+  c->weight_sum = c->weight_sum - weight_of(t->inv_weight) + weight_of(inv_weight);
+  t->inv_weight = inv_weight;
+  if (t->state != NMT_TENANT_LISTED) return;
+  t->finish = t->start + length_tag(model.flow[t->head].len, inv_weight);
+  tenant_list_remove(c, id);
+  tenant_list(id);
+}
+
+/* Not yet exercised for waiting flows and tenants */
+static void flush_tenant(uint32_t id) {
+  mtenant_t *t = &model.tenant[id];
+
+  /* Every flow goes at once, so no next head is chosen. A waiting tenant
+   * keeps its entry and goes inactive at its release. */
+  for (uint32_t k = 0; k < model.flows; k++) {
+    mflow_t *f = &model.flow[k];
+
+    if (f->tenant != id || !flow_is_live(k)) continue;
+    if (f->state == NMT_FLOW_LISTED) flow_list_remove(t, k);
+    if (f->state == NMT_FLOW_IN_SERVICE || f->state == NMT_FLOW_WAITING)
+      f->removal_pending = 1;
+    else
+      f->state = NMT_FLOW_FREE;
+  }
+  if (t->state == NMT_TENANT_LISTED) {
+    tenant_unlist(id);
+    t->state = NMT_TENANT_INACTIVE;
+  }
+  t->head = NONE;
+  t->weight_sum = 0;
+  t->flow_count = 0;
+}
+
+static int apply_command(const uint32_t *arg) {
+  uint32_t        op = arg[0];
+  const uint32_t *a = arg + 1;
+  int             status = command_check(a, op);
+
+  if (status != NMT_CMD_OK) {
+    model.errors |= 1u << NMT_ERR_CMD_REFUSED;
+    return status;
+  }
+
+  switch (op) {
+    case NMT_CMD_CFG_TENANT:
+      configure_tenant(a[0], a);
+      break;
+
+    case NMT_CMD_ADD_FLOW: {
+      mflow_t *f = &model.flow[a[0]];
+
+      memset(f, 0, sizeof(*f));
+      f->state = NMT_FLOW_IDLE;
+      f->tenant = a[1];
+      f->inv_weight = a[2];
+      f->inv_rate = a[3];
+      f->finish = model.tenant[a[1]].vtime;
+      f->release = now_release();
+      f->rebase_from = NONE;
+      f->prev = NONE;
+      f->next = NONE;
+      model.tenant[a[1]].weight_sum += weight_of(a[2]);
+      model.tenant[a[1]].flow_count++;
+      break;
+    }
+
+    case NMT_CMD_REMOVE_FLOW:
+      remove_flow(a[0]);
+      break;
+
+    case NMT_CMD_MOVE_FLOW:
+      move_flow(a[0], a[1]);
+      break;
+
+    case NMT_CMD_SET_FLOW_WEIGHT:
+      set_flow_weight(a[0], a[1]);
+      break;
+
+    case NMT_CMD_SET_FLOW_RATE:
+      model.flow[a[0]].inv_rate = a[1];
+      break;
+
+    case NMT_CMD_SET_TENANT_WEIGHT:
+      set_tenant_weight(a[0], a[1]);
+      break;
+
+    case NMT_CMD_SET_TENANT_RATE:
+      set_bucket(&model.tenant[a[0]], a[1], a[2], a[3]);
+      break;
+
+    case NMT_CMD_FLUSH_TENANT:
+      flush_tenant(a[0]);
+      break;
+
+    default:
+      break;
+  }
+  return NMT_CMD_OK;
+}
+
+/* ----------------------------------------------------------------------------
+ * Decision of section 6.4
+ * ----------------------------------------------------------------------------
+ */
+static int class_may_take_part(const mclass_t *c) {
+  if (!model.block_enabled || !c->enabled || c->paused) return 0;
+  if (c->shaping && c->tokens < 0) return 0;
+  if (c->inflight >= c->limit) return 0;
+  return c->tenant_first != NONE;
+}
+
+static int decide(uint32_t *flow, uint32_t *class_id, uint32_t *len, unsigned long long *time_ns) {
+  uint32_t   k;
+  mclass_t  *c;
+  uint64_t   clamp;
+  uint32_t   tid;
+  mtenant_t *t;
+  mflow_t   *h;
+  uint64_t   w;
+
+  for (k = 0; k < NMT_CLASSES && !class_may_take_part(&model.cls[k]); k++) continue;
+  if (k == NMT_CLASSES) return NMT_MODEL_NONE;
+  c = &model.cls[k];
+
+  /* Class and grant */
+  clamp = class_vtime(c);
+  tid = choose_tenant(c, &clamp);
+  t = &model.tenant[tid];
+  h = &model.flow[t->head];
+  *flow = t->head;
+  *class_id = k;
+  *len = h->len;
+  *time_ns = now_ns();
+  h->state = NMT_FLOW_IN_SERVICE;
+
+  /* Tenant charges */
+  t->vtime += sigma_tag(h->len, t->sigma);
+  if (t->rate) {
+    bucket_fill(t);
+    t->tokens -= (s128)h->len << RATE_FRAC;
+  }
+  if (h->inv_rate) h->release += (u128)h->len * h->inv_rate;
+
+  /* Next head and tenant route */
+  t->head = NONE;
+  t->state = NMT_TENANT_INACTIVE;
+  {
+    uint32_t next = choose_flow(t);
+
+    /* A tenant sent to wait keeps the tags of the granted frame */
+    if (next != NONE) {
+      t->head = next;
+      model.flow[next].state = NMT_FLOW_HEAD;
+      if (!t->rate || t->tokens >= 0) {
+        t->start = t->finish;
+        t->finish = t->start + length_tag(model.flow[next].len, t->inv_weight);
+        tenant_list(tid);
+      } else {
+        t->state = NMT_TENANT_WAITING;
+        t->release_entry = release_push(1, tid, bucket_release(t));
+      }
+    }
+  }
+
+  /* Class charges, V_c behind by D_V decisions */
+  w = vtime_max(c->last_w, clamp) + sigma_tag(h->len, c->sigma);
+  c->history[c->decisions % (NMT_D_V + 1)] = w;
+  c->last_w = w;
+  c->decisions++;
+  push_charge(c, h->len);
+  return NMT_MODEL_OK;
+}
+
+/* ----------------------------------------------------------------------------
+ * Cycle loop
+ * ----------------------------------------------------------------------------
+ */
+static void begin_cycle(void) {
+  model.cycle++;
+  model.step = STEP_BEGIN;
+  if (model.cycle >= 2) {
+    uint32_t inc = model.inc_history[(model.cycle - 2) % 4];
+
+    model.time += inc;
+    for (uint32_t k = 0; k < NMT_CLASSES; k++) {
+      mclass_t *c = &model.cls[k];
+
+      c->tokens += (s128)(((uint64_t)c->rate * inc) >> TIME_FRAC);
+      if (c->tokens > ((s128)c->burst << RATE_FRAC)) c->tokens = (s128)c->burst << RATE_FRAC;
+    }
+  }
+  mark_due();
+}
+
+static int input_before(uint64_t a, uint64_t b) {
+  const input_t *x = &model.input[a];
+  const input_t *y = &model.input[b];
+
+  if (x->cycle != y->cycle) return x->cycle < y->cycle;
+  if (x->step != y->step) return x->step < y->step;
+  return x->seq < y->seq;
+}
+
+static void input_heap_pop(void) {
+  uint64_t last = model.heap[--model.heap_count];
+  uint64_t i = 0;
+
+  for (;;) {
+    uint64_t child = 2 * i + 1;
+
+    if (child >= model.heap_count) break;
+    if (child + 1 < model.heap_count && input_before(model.heap[child + 1], model.heap[child]))
+      child++;
+    if (!input_before(model.heap[child], last)) break;
+    model.heap[i] = model.heap[child];
+    i = child;
+  }
+  if (model.heap_count) model.heap[i] = last;
+}
+
+static void apply_input(input_t *in) {
+  const uint32_t *a = in->arg;
+
+  in->result = -1;
+  switch (in->kind) {
+    case IN_INCREMENT:
+      model.increment = a[0];
+      break;
+    case IN_ENABLE: /* not yet exercised */
+      model.block_enabled = a[0] != 0;
+      for (uint32_t k = 0; k < NMT_CLASSES; k++) model.cls[k].enabled = (a[1] >> k) & 1;
+      break;
+    case IN_CLASS: {
+      mclass_t *c = &model.cls[a[0]];
+
+      /* Not yet exercised: class shaping and a refused sigma */
+      if (sigma_ok(a[1], c->weight_sum))
+        c->sigma = a[1];
+      else
+        in->result = NMT_CLASS_SIGMA_REFUSED;
+      c->shaping = a[2] != 0;
+      c->rate = a[3];
+      c->burst = a[4];
+      c->limit = a[5];
+      break;
+    }
+    case IN_PAUSE:
+      model.cls[a[0]].paused = a[1] != 0;
+      break;
+    case IN_COMMAND:
+      in->result = apply_command(a);
+      break;
+    case IN_EVENT:
+      in->result = apply_event(a[0], a[1], a[2]);
+      break;
+    case IN_COMPLETION:
+      in->result = apply_completion(a[0], a[1]);
+      break;
+    default:
+      break;
+  }
+  if (in->result >= 0 && (in->kind == IN_EVENT || in->kind == IN_COMPLETION))
+    model.errors |= 1u << in->result;
+  in->done = 1;
+}
+
+static void run_step(int step) {
+  model.step = step;
+  if (step == STEP_RELEASE) release_step();
+  if (step == STEP_COMPLETION) land_charges();
+
+  while (model.heap_count) {
+    input_t *in = &model.input[model.heap[0]];
+
+    if (in->cycle != model.cycle || in->step != step) break;
+    input_heap_pop();
+    apply_input(in);
+  }
+  if (step == STEP_REGISTER) model.inc_history[model.cycle % 4] = model.increment;
+}
+
+/* Runs every step up to (cycle, step), the decision step excepted */
+static void run_until(uint64_t cycle, int step) {
+  while (model.cycle < cycle || (model.cycle == cycle && model.step < step)) {
+    if (model.step >= STEP_COMPLETION) {
+      begin_cycle();
+      continue;
+    }
+    run_step(model.step + 1);
+  }
+}
+
+static int too_late(uint64_t cycle, int step) {
+  return cycle < model.cycle || (cycle == model.cycle && step <= model.step);
+}
+
+static int64_t post(uint64_t cycle, int step, int kind, const uint32_t *arg, int count) {
+  input_t *in;
+
+  if (!model.flow) return NMT_MODEL_ERR_ARG;
+  if (too_late(cycle, step)) return NMT_MODEL_ERR_LATE;
+  if (model.input_count == model.input_size) {
+    model.input_size = model.input_size ? 2 * model.input_size : 4096;
+    model.input = (input_t *)realloc(model.input, model.input_size * sizeof(input_t));
+    model.heap = (uint64_t *)realloc(model.heap, model.input_size * sizeof(uint64_t));
+  }
+  in = &model.input[model.input_count];
+  memset(in, 0, sizeof(*in));
+  in->cycle = cycle;
+  in->step = step;
+  in->seq = model.input_count;
+  in->kind = kind;
+  memcpy(in->arg, arg, (size_t)count * sizeof(uint32_t));
+
+  /* Heap insert */
+  {
+    uint64_t i = model.heap_count++;
+
+    while (i && input_before(model.input_count, model.heap[(i - 1) / 2])) {
+      model.heap[i] = model.heap[(i - 1) / 2];
+      i = (i - 1) / 2;
+    }
+    model.heap[i] = model.input_count;
+  }
+  return (int64_t)model.input_count++;
+}
+
+/* ----------------------------------------------------------------------------
+ * Calls
+ * ----------------------------------------------------------------------------
+ */
+static void free_model(void) {
+  free(model.flow);
+  free(model.tenant);
+  free(model.pending);
+  free(model.due);
+  free(model.input);
+  free(model.heap);
+  for (uint32_t k = 0; k < NMT_CLASSES; k++) free(model.cls[k].charges);
+  memset(&model, 0, sizeof(model));
+}
+
+int nmt_model_init(uint32_t flows, uint32_t tenants) {
+  free_model();
+  if (!flows || !tenants || flows > 65536 || tenants > 1024) return NMT_MODEL_ERR_ARG;
+  model.flows = flows;
+  model.tenants = tenants;
+  model.flow = (mflow_t *)calloc(flows, sizeof(mflow_t));
+  model.tenant = (mtenant_t *)calloc(tenants, sizeof(mtenant_t));
+  for (uint32_t i = 0; i < flows; i++) {
+    model.flow[i].prev = NONE;
+    model.flow[i].next = NONE;
+    model.flow[i].rebase_from = NONE;
+  }
+  for (uint32_t i = 0; i < tenants; i++) {
+    model.tenant[i].head = NONE;
+    model.tenant[i].flow_first = NONE;
+    model.tenant[i].prev = NONE;
+    model.tenant[i].next = NONE;
+  }
+  for (uint32_t k = 0; k < NMT_CLASSES; k++) {
+    model.cls[k].enabled = 1;
+    model.cls[k].limit = NMT_INFLIGHT_MAX;
+    model.cls[k].tenant_first = NONE;
+  }
+  model.block_enabled = 1;
+  model.increment = NMT_INC_RESET;
+  for (uint32_t k = 0; k < 4; k++) model.inc_history[k] = NMT_INC_RESET;
+  model.step = STEP_BEGIN;
+  return NMT_MODEL_OK;
+}
+
+int nmt_model_set_increment(unsigned long long cycle, uint32_t increment) {
+  uint32_t arg[1] = {increment};
+
+  if (increment < (1u << TIME_FRAC)) return NMT_MODEL_ERR_ARG;
+  return post(cycle, STEP_REGISTER, IN_INCREMENT, arg, 1) < 0 ? NMT_MODEL_ERR_LATE : NMT_MODEL_OK;
+}
+
+int nmt_model_set_enable(unsigned long long cycle, uint32_t block_enable,
+                         uint32_t class_mask) {
+  uint32_t arg[2] = {block_enable, class_mask};
+
+  return post(cycle + NMT_N_VIS, STEP_REGISTER, IN_ENABLE, arg, 2) < 0 ? NMT_MODEL_ERR_LATE
+                                                                      : NMT_MODEL_OK;
+}
+
+long long nmt_model_set_class(unsigned long long cycle, uint32_t class_id, uint32_t sigma,
+                              uint32_t shaping, uint32_t rate, uint32_t burst,
+                              uint32_t inflight_limit) {
+  uint32_t arg[6] = {class_id, sigma, shaping, rate, burst, inflight_limit};
+
+  if (class_id >= NMT_CLASSES) return NMT_MODEL_ERR_ARG;
+  return post(cycle + NMT_N_VIS, STEP_REGISTER, IN_CLASS, arg, 6);
+}
+
+int nmt_model_post_pause(unsigned long long seen_cycle, uint32_t class_id, uint32_t paused) {
+  uint32_t arg[2] = {class_id, paused};
+
+  if (class_id >= NMT_CLASSES) return NMT_MODEL_ERR_ARG;
+  return post(seen_cycle, STEP_REGISTER, IN_PAUSE, arg, 2) < 0 ? NMT_MODEL_ERR_LATE
+                                                              : NMT_MODEL_OK;
+}
+
+long long nmt_model_post_event(unsigned long long cycle, uint32_t flow, uint32_t len,
+                               uint32_t flags) {
+  uint32_t arg[3] = {flow, len, flags};
+
+  return post(cycle + NMT_N_VIS, STEP_EVENT, IN_EVENT, arg, 3);
+}
+
+long long nmt_model_post_completion(unsigned long long cycle, uint32_t class_id,
+                                    uint32_t bytes) {
+  uint32_t arg[2] = {class_id, bytes};
+
+  if (class_id >= NMT_CLASSES) return NMT_MODEL_ERR_ARG;
+  return post(cycle + NMT_N_VIS, STEP_COMPLETION, IN_COMPLETION, arg, 2);
+}
+
+long long nmt_model_post_command(unsigned long long effect_cycle, uint32_t opcode,
+                                 uint32_t a0, uint32_t a1, uint32_t a2, uint32_t a3, uint32_t a4,
+                                 uint32_t a5, uint32_t a6) {
+  uint32_t arg[8] = {opcode, a0, a1, a2, a3, a4, a5, a6};
+
+  return post(effect_cycle, STEP_COMMAND, IN_COMMAND, arg, 8);
+}
+
+int nmt_model_result(long long ticket) {
+  if (ticket < 0 || (uint64_t)ticket >= model.input_count) return NMT_MODEL_ERR_ARG;
+  if (!model.input[ticket].done) return NMT_MODEL_PENDING;
+  return model.input[ticket].result;
+}
+
+int nmt_model_decide(unsigned long long cycle, uint32_t *flow, uint32_t *class_id, uint32_t *len,
+                     unsigned long long *time_ns) {
+  if (!model.flow) return NMT_MODEL_ERR_ARG;
+  if (too_late(cycle, STEP_DECISION)) return NMT_MODEL_ERR_LATE;
+  run_until(cycle, STEP_COMPLETION);
+  model.step = STEP_DECISION;
+  return decide(flow, class_id, len, time_ns);
+}
+
+int nmt_model_run(unsigned long long cycle) {
+  if (!model.flow) return NMT_MODEL_ERR_ARG;
+  if (too_late(cycle, STEP_COMPLETION)) return NMT_MODEL_ERR_LATE;
+  run_until(cycle, STEP_COMPLETION);
+  return NMT_MODEL_OK;
+}
+
+uint32_t nmt_model_errors(void) { return model.errors; }
+
+void nmt_model_clear_errors(uint32_t mask) { model.errors &= ~mask; }
+
+int nmt_model_flow_state(uint32_t flow) {
+  if (!model.flow || flow >= model.flows) return NMT_MODEL_ERR_ARG;
+  return model.flow[flow].state;
+}
+
+int nmt_model_tenant_state(uint32_t tenant) {
+  if (!model.tenant || tenant >= model.tenants) return NMT_MODEL_ERR_ARG;
+  return model.tenant[tenant].state;
+}
+
+unsigned long long nmt_model_time_ns(unsigned long long cycle) {
+  if (!model.flow || cycle != model.cycle) return UINT64_MAX;
+  return now_ns();
+}
+
+uint32_t nmt_model_inflight(uint32_t class_id) {
+  return class_id < NMT_CLASSES ? model.cls[class_id].inflight : 0;
+}
+
+/* ----------------------------------------------------------------------------
+ * Scoreboard calls
+ * ----------------------------------------------------------------------------
+ * Cycles here are edge counts of the testbench clock, and the reset call
+ * gives the count of cycle 0.
+ */
+static struct {
+  int                open;
+  uint32_t           flows;
+  uint32_t           tenants;
+  unsigned long long cycle0;
+  uint32_t           xoff;
+  unsigned long long ignored_writes;
+  char               message[256];
+} board;
+
+static unsigned long long model_cycle(long long cycle) {
+  return cycle > (long long)board.cycle0 ? (unsigned long long)cycle - board.cycle0 : 0;
+}
+
+int nmt_model_open(const char *seed_name, int flows, int tenants) {
+  (void)seed_name;
+  board.open = nmt_model_init((uint32_t)flows, (uint32_t)tenants) == NMT_MODEL_OK;
+  board.flows = (uint32_t)flows;
+  board.tenants = (uint32_t)tenants;
+  snprintf(board.message, sizeof(board.message), "%s", board.open ? "ok" : "bad model sizes");
+  return board.open ? NMT_MODEL_OK : NMT_MODEL_ABSENT;
+}
+
+void nmt_model_reset(long long cycle) {
+  if (!board.open) return;
+  nmt_model_init(board.flows, board.tenants);
+  board.cycle0 = (unsigned long long)cycle;
+  board.xoff = 0;
+  board.ignored_writes = 0;
+}
+
+/* Not yet exercised: the register map is not decoded, so every write is
+ * counted and any later grant check fails with that reason */
+void nmt_model_reg_write(long long cycle, int addr, int data, int strb) {
+  (void)cycle;
+  (void)addr;
+  (void)data;
+  (void)strb;
+  board.ignored_writes++;
+}
+
+void nmt_model_event(long long cycle, int flow, int len, int flags) {
+  nmt_model_post_event(model_cycle(cycle), (uint32_t)flow, (uint32_t)len, (uint32_t)flags);
+}
+
+void nmt_model_completion(long long cycle, int cls, int bytes) {
+  nmt_model_post_completion(model_cycle(cycle), (uint32_t)cls, (uint32_t)bytes);
+}
+
+/* A pause change driven in cycle c is seen from c + N_XOFF */
+void nmt_model_xoff(long long cycle, int xoff) {
+  uint32_t changed = (uint32_t)xoff ^ board.xoff;
+
+  for (uint32_t k = 0; k < NMT_CLASSES; k++)
+    if (changed >> k & 1)
+      nmt_model_post_pause(model_cycle(cycle) + NMT_N_XOFF, k, (uint32_t)xoff >> k & 1);
+  board.xoff = (uint32_t)xoff & 0xff;
+}
+
+/* The decision cycle is the cycle whose whole ns is the grant time */
+int nmt_model_grant(long long cycle, int flow, int cls, int len, long long time_ns) {
+  uint32_t           want_flow = 0;
+  uint32_t           want_class = 0;
+  uint32_t           want_len = 0;
+  unsigned long long want_time = 0;
+  int                rc;
+
+  (void)cycle;
+  if (!board.open) {
+    snprintf(board.message, sizeof(board.message), "model not open");
+    return NMT_MODEL_ABSENT;
+  }
+  if (board.ignored_writes) {
+    snprintf(board.message, sizeof(board.message),
+             "%llu register writes not modelled, the register map is not decoded yet",
+             board.ignored_writes);
+    return NMT_MODEL_ABSENT;
+  }
+
+  while (model.step == STEP_DECISION || now_ns() < (unsigned long long)time_ns)
+    run_until(model.cycle + 1, STEP_BEGIN);
+  if (now_ns() != (unsigned long long)time_ns) {
+    snprintf(board.message, sizeof(board.message), "no cycle ahead has time %lld ns", time_ns);
+    return NMT_MODEL_MISMATCH;
+  }
+
+  rc = nmt_model_decide(model.cycle, &want_flow, &want_class, &want_len, &want_time);
+  if (rc == NMT_MODEL_NONE) {
+    snprintf(board.message, sizeof(board.message),
+             "no class may take part in the decision of cycle %llu",
+             (unsigned long long)model.cycle);
+    return NMT_MODEL_MISMATCH;
+  }
+  if (want_flow != (uint32_t)flow || want_class != (uint32_t)cls || want_len != (uint32_t)len) {
+    snprintf(board.message, sizeof(board.message),
+             "decision of cycle %llu grants flow %u, class %u, length %u",
+             (unsigned long long)model.cycle, want_flow, want_class, want_len);
+    return NMT_MODEL_MISMATCH;
+  }
+  snprintf(board.message, sizeof(board.message), "ok");
+  return NMT_MODEL_OK;
+}
+
+const char *nmt_model_message(void) { return board.message; }

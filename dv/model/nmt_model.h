@@ -1,0 +1,221 @@
+/* ============================================================================
+ * nmt_model.h : transaction-level reference model of Normanton-TM
+ * ============================================================================
+ */
+#ifndef NMT_MODEL_H
+#define NMT_MODEL_H
+
+#include <stdint.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* ----------------------------------------------------------------------------
+ * Constants of the specification
+ * ----------------------------------------------------------------------------
+ */
+#define NMT_N_VIS        24
+#define NMT_N_REL        12
+#define NMT_N_XOFF       3
+#define NMT_D_V          4
+#define NMT_CLASSES      8
+#define NMT_LEN_MIN      64
+#define NMT_LEN_MAX      9216
+#define NMT_INC_RESET    154202u
+#define NMT_INV_WEIGHT_MAX 29826161u
+#define NMT_RATE_MIN     83886u
+#define NMT_RATE_MAX     3355443200u
+#define NMT_TENANT_FLOWS 1024
+#define NMT_INFLIGHT_MAX 0xffffffu
+
+/* Event flags */
+#define NMT_EVT_POST_GRANT 1u
+#define NMT_EVT_EMPTY      2u
+
+/* Error status bits */
+#define NMT_ERR_EVT_FLOW       0
+#define NMT_ERR_EVT_LEN        1
+#define NMT_ERR_EVT_UNEXPECTED 2
+#define NMT_ERR_CPL_UNDERFLOW  3
+#define NMT_ERR_CMD_REFUSED    4
+
+/* Command opcodes and status codes */
+enum nmt_cmd_op {
+  NMT_CMD_NOP = 0,
+  NMT_CMD_CFG_TENANT = 1,
+  NMT_CMD_ADD_FLOW = 2,
+  NMT_CMD_REMOVE_FLOW = 3,
+  NMT_CMD_MOVE_FLOW = 4,
+  NMT_CMD_SET_FLOW_WEIGHT = 5,
+  NMT_CMD_SET_FLOW_RATE = 6,
+  NMT_CMD_SET_TENANT_WEIGHT = 7,
+  NMT_CMD_SET_TENANT_RATE = 8,
+  NMT_CMD_FLUSH_TENANT = 9
+};
+
+enum nmt_cmd_status {
+  NMT_CMD_OK = 0,
+  NMT_CMD_ERR_OPCODE = 1,
+  NMT_CMD_ERR_FLOW_ID = 2,
+  NMT_CMD_ERR_TENANT_ID = 3,
+  NMT_CMD_ERR_CLASS = 4,
+  NMT_CMD_ERR_WEIGHT = 5,
+  NMT_CMD_ERR_SIGMA = 6,
+  NMT_CMD_ERR_RATE = 7,
+  NMT_CMD_ERR_NOT_IDLE = 8,
+  NMT_CMD_ERR_IDLE = 9,
+  NMT_CMD_ERR_NOT_READY = 10
+};
+
+/* Flow and tenant states, for inspection */
+enum nmt_flow_state {
+  NMT_FLOW_FREE = 0,
+  NMT_FLOW_IDLE,
+  NMT_FLOW_LISTED,
+  NMT_FLOW_HEAD,
+  NMT_FLOW_IN_SERVICE,
+  NMT_FLOW_WAITING
+};
+
+enum nmt_tenant_state {
+  NMT_TENANT_UNCONFIGURED = 0,
+  NMT_TENANT_INACTIVE,
+  NMT_TENANT_LISTED,
+  NMT_TENANT_WAITING
+};
+
+#define NMT_CLASS_SIGMA_REFUSED 1
+
+/* Return codes of the calls */
+#define NMT_MODEL_OK       0
+#define NMT_MODEL_NONE     1  /* no class may take part in the decision */
+#define NMT_MODEL_ERR_ARG  -1 /* value out of range */
+#define NMT_MODEL_ERR_LATE -2 /* input or decision before a cycle already run */
+#define NMT_MODEL_PENDING  -3 /* result of an input not yet applied */
+
+/* ----------------------------------------------------------------------------
+ * Usage
+ * ----------------------------------------------------------------------------
+ * The model runs cycle by cycle from reset (cycle 0) and applies each input
+ * at its visibility cycle in the order of the Normanton-TM Block
+ * Specification, section 7.2. Inputs are posted with the cycle in which the
+ * block accepted them, and the model adds the visibility delay of section
+ * 7.1. Commands are posted with their effect cycle E and pause changes with
+ * the cycle from which the root sees them. Inputs may be posted in any
+ * order, but never for a cycle and step that the model has already run.
+ *
+ * Posting returns a ticket. nmt_model_result gives the ticket's command
+ * status, or for an event the error bit it raised (-1 when none), once the
+ * model has run past the input.
+ *
+ * nmt_model_decide runs the model to the decision of cycle d, which must be
+ * the decision cycle of a grant (recovered from its grant time), and returns
+ * the flow, class and length that the decision grants.
+ */
+int nmt_model_init(uint32_t flows, uint32_t tenants);
+
+/* Registers, posted with the cycle in which the write takes effect. Enables
+ * default to on and in-flight limits to NMT_INFLIGHT_MAX until written. A
+ * class sigma that breaks the sigma rule leaves the old one, and the ticket
+ * result is then NMT_CLASS_SIGMA_REFUSED. */
+int nmt_model_set_increment(unsigned long long cycle, uint32_t increment);
+int nmt_model_set_enable(unsigned long long cycle, uint32_t block_enable,
+                         uint32_t class_mask);
+long long nmt_model_set_class(unsigned long long cycle, uint32_t class_id, uint32_t sigma,
+                              uint32_t shaping, uint32_t rate, uint32_t burst,
+                              uint32_t inflight_limit);
+
+/* Pause as seen by the root from cycle seen_cycle on */
+int nmt_model_post_pause(unsigned long long seen_cycle, uint32_t class_id, uint32_t paused);
+
+/* Transfers, posted with their acceptance cycle */
+long long nmt_model_post_event(unsigned long long cycle, uint32_t flow, uint32_t len,
+                               uint32_t flags);
+long long nmt_model_post_completion(unsigned long long cycle, uint32_t class_id,
+                                    uint32_t bytes);
+
+/* Command at its effect cycle, with arguments a0 upward in the order of the
+ * command table of the specification, section 5.2 */
+long long nmt_model_post_command(unsigned long long effect_cycle, uint32_t opcode,
+                                 uint32_t a0, uint32_t a1, uint32_t a2, uint32_t a3, uint32_t a4,
+                                 uint32_t a5, uint32_t a6);
+
+int nmt_model_result(long long ticket);
+
+/* Decision */
+int nmt_model_decide(unsigned long long cycle, uint32_t *flow, uint32_t *class_id, uint32_t *len,
+                     unsigned long long *time_ns);
+
+/* Runs every step up to and including the completions of a cycle */
+int nmt_model_run(unsigned long long cycle);
+
+/* Inspection */
+uint32_t nmt_model_errors(void);
+void nmt_model_clear_errors(uint32_t mask);
+int nmt_model_flow_state(uint32_t flow);
+int nmt_model_tenant_state(uint32_t tenant);
+unsigned long long nmt_model_time_ns(unsigned long long cycle);
+uint32_t nmt_model_inflight(uint32_t class_id);
+
+/* ----------------------------------------------------------------------------
+ * Scoreboard calls
+ * ----------------------------------------------------------------------------
+ * These match the imports of the top-level scoreboard. Cycles are edge counts
+ * of the testbench clock, and nmt_model_reset gives the count of cycle 0.
+ * Events and completions carry their acceptance cycle, and a pause change
+ * the cycle in which it is driven, seen from N_XOFF cycles later.
+ * nmt_model_grant finds the decision cycle from the grant time, runs the
+ * model to it and returns NMT_MODEL_OK when the model grants the same flow,
+ * class and length, NMT_MODEL_MISMATCH otherwise, and NMT_MODEL_ABSENT when
+ * it cannot check. nmt_model_message says why.
+ */
+#define NMT_MODEL_MISMATCH 1
+#define NMT_MODEL_ABSENT   -1
+
+int nmt_model_open(const char *seed_name, int flows, int tenants);
+void nmt_model_reset(long long cycle);
+void nmt_model_reg_write(long long cycle, int addr, int data, int strb);
+void nmt_model_event(long long cycle, int flow, int len, int flags);
+void nmt_model_completion(long long cycle, int cls, int bytes);
+void nmt_model_xoff(long long cycle, int xoff);
+int nmt_model_grant(long long cycle, int flow, int cls, int len, long long time_ns);
+const char *nmt_model_message(void);
+
+/* ----------------------------------------------------------------------------
+ * DPI-C imports
+ * ----------------------------------------------------------------------------
+ * The calls above use the C types that Verilator gives DPI imports: uint32_t
+ * is int unsigned, int is int, unsigned long long is longint unsigned, long
+ * long is longint, const char * is string and a pointer is an output
+ * argument. For example:
+ *
+ *   import "DPI-C" function int nmt_model_open(input string seed_name,
+ *                                              input int flows,
+ *                                              input int tenants);
+ *   import "DPI-C" function void nmt_model_event(input longint cycle,
+ *                                                input int flow,
+ *                                                input int len,
+ *                                                input int flags);
+ *   import "DPI-C" function int nmt_model_grant(input longint cycle,
+ *                                               input int flow,
+ *                                               input int cls,
+ *                                               input int len,
+ *                                               input longint time_ns);
+ *   import "DPI-C" function longint nmt_model_post_command(
+ *       input longint unsigned effect_cycle, input int unsigned opcode,
+ *       input int unsigned a0, input int unsigned a1, input int unsigned a2,
+ *       input int unsigned a3, input int unsigned a4, input int unsigned a5,
+ *       input int unsigned a6);
+ *   import "DPI-C" function int nmt_model_decide(input longint unsigned cycle,
+ *                                                output int unsigned flow,
+ *                                                output int unsigned class_id,
+ *                                                output int unsigned len,
+ *                                                output longint unsigned time_ns);
+ */
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif
