@@ -108,6 +108,7 @@ package nmt_pkg;
   localparam int unsigned N_VIS = 24;
   localparam int unsigned N_REL = 12;
   localparam int unsigned D_V = 4;
+  localparam int unsigned N_XOFF = 3;
   localparam int unsigned SLOT_CYCLES = 2;
 
   // --------------------------------------------------------------------------
@@ -158,7 +159,7 @@ package nmt_pkg;
   // Control commands
   // --------------------------------------------------------------------------
   localparam int unsigned CMD_OP_W = 4;
-  localparam int unsigned CMD_ARGS = 4;
+  localparam int unsigned CMD_ARGS = 6;
 
   typedef enum logic [CMD_OP_W-1:0] {
     CMD_NOP               = 4'h0,

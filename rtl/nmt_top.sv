@@ -59,4 +59,96 @@ module nmt_top
     output logic irq
 );
 
+  // --------------------------------------------------------------------------
+  // Register port
+  // --------------------------------------------------------------------------
+  nmt_axil_if axil ();
+  nmt_csr_if csr_bus ();
+
+  assign axil.awvalid   = s_axil_awvalid;
+  assign s_axil_awready = axil.awready;
+  assign axil.awaddr    = s_axil_awaddr;
+  assign axil.awprot    = s_axil_awprot;
+  assign axil.wvalid    = s_axil_wvalid;
+  assign s_axil_wready  = axil.wready;
+  assign axil.wdata     = s_axil_wdata;
+  assign axil.wstrb     = s_axil_wstrb;
+  assign s_axil_bvalid  = axil.bvalid;
+  assign axil.bready    = s_axil_bready;
+  assign s_axil_bresp   = axil.bresp;
+  assign axil.arvalid   = s_axil_arvalid;
+  assign s_axil_arready = axil.arready;
+  assign axil.araddr    = s_axil_araddr;
+  assign axil.arprot    = s_axil_arprot;
+  assign s_axil_rvalid  = axil.rvalid;
+  assign axil.rready    = s_axil_rready;
+  assign s_axil_rdata   = axil.rdata;
+  assign s_axil_rresp   = axil.rresp;
+
+  nmt_csr #(
+      .NUM_FLOWS  (NUM_FLOWS),
+      .NUM_TENANTS(NUM_TENANTS)
+  ) u_csr (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .axil (axil.slave),
+      .csr  (csr_bus.csr),
+      .irq  (irq)
+  );
+
+  // --------------------------------------------------------------------------
+  // Pause
+  // --------------------------------------------------------------------------
+  nmt_sync #(
+      .WIDTH(CLASSES)
+  ) u_xoff_sync (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .async_in(xoff),
+      .sync_out(csr_bus.class_xoff)
+  );
+
+  // --------------------------------------------------------------------------
+  // Main path not yet built
+  // --------------------------------------------------------------------------
+  // Until the scheduling units are instanced, the event, grant and
+  // completion ports accept nothing, commands stay queued and no state needs
+  // an initialization walk, so the walk ends in the first cycle after reset.
+  logic init_done_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      init_done_q <= 1'b0;
+    end else begin
+      init_done_q <= 1'b1;
+    end
+  end
+
+  assign csr_bus.init_done       = init_done_q;
+  assign csr_bus.cmd_ready       = 1'b0;
+  assign csr_bus.result_valid    = 1'b0;
+  assign csr_bus.result          = '0;
+  assign csr_bus.result_time     = '0;
+  assign csr_bus.class_alarm     = '0;
+  assign csr_bus.error_event     = '0;
+  assign csr_bus.grant           = 1'b0;
+  assign csr_bus.grant_class     = '0;
+  assign csr_bus.grant_len       = '0;
+  assign csr_bus.replay          = '0;
+  assign csr_bus.bank_stall      = '0;
+  assign csr_bus.event_dropped   = 1'b0;
+  assign csr_bus.command_refused = 1'b0;
+
+  for (genvar class_index = 0; class_index < CLASSES; class_index++) begin : g_class_sum
+    assign csr_bus.class_weight_sum[class_index] = '0;
+  end
+
+  assign evt_ready = 1'b0;
+  assign cpl_ready = 1'b0;
+  assign gnt_valid = 1'b0;
+  assign gnt_flow  = '0;
+  assign gnt_class = '0;
+  assign gnt_len   = '0;
+  assign gnt_time  = '0;
+
 endmodule

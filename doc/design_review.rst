@@ -1,0 +1,237 @@
+=============================
+Normanton-TM Design Review
+=============================
+
+1. Review
+=========
+
+The architecture plan of Normanton-TM was reviewed before design work by
+working concrete cases through it step by step: operations that meet on the
+same state, full queues, errors and resets in mid-operation, and a
+recomputation of its rate and memory budgets. Only faults that could be shown
+with a failing case were kept. Cases R1 to R12 were found first, R13 to R17 by
+working further cases through the fixed plan, and R18 to R21 while the
+specification was written from it. Every fix is now part of the
+Normanton-TM Block Specification.
+
+The following table lists each fault, its severity, its fix and the test that
+covers it, as named in the Normanton-TM Test Plan. No test has been run yet,
+because the main path is not built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 9 33 20
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Test, status
+   * - R1
+     - The class list holds X (rank 500) and the pending set holds P1 (rank
+       900, oldest) and P2 (rank 10). Decision D0 carries P1 and D1 carries
+       P2. D0 never sees P2 and grants X, or grants P2 while D1 also lists it.
+     - Serious
+     - An entry carried by a PUSH_DEQ stays visible to every decision until
+       its insert has written back, an earlier decision that takes it cancels
+       the later push, and a list candidate is removed only at write-back.
+     - test-top-pending-race, test-olist-race. Not yet run.
+   * - R2
+     - A one-flow tenant's flow is granted and its refill runs on an empty
+       list. A second flow's first event arrives during the refill and is
+       parked. The refill returns empty, the tenant goes inactive, and the
+       second flow is never granted.
+     - Serious
+     - Each tenant counts its listed and parked flows. An empty refill takes
+       the parked flow, and a tenant goes inactive only with a count of zero
+       and no head.
+     - test-top-refill-park. Not yet run.
+   * - R3
+     - 1,024 entries of one release group, or 1,024 tenants, are due in the
+       same ns. Each next head needs a DEQ_HEAD and a 65-way minimum, so entry
+       k leaves near 10k cycles against a bound of 25 + 2k.
+     - Serious
+     - Each group keeps its first entries in a flop buffer kept coherent with
+       pushes, and a two-stage selector picks the earliest group head, so any
+       group releases in consecutive slots (specification section 6.10).
+     - test-top-release-burst. Not yet run.
+   * - R4
+     - A flow stays idle while its tenant serves more than 2^23 tag units, or
+       a 10 Mb/s flow stays idle for 20 ms. Its stored 24-bit finish tag or
+       release time wraps, and it is listed half a range ahead or held 4 ms.
+     - Serious
+     - Tags, virtual times and release times are stored and compared at 64
+       bits and cut to 24-bit keys only inside lists. A return from idle or
+       from the release list is a new backlog, and a release time already due
+       bypasses the list (specification sections 6.1, 6.3 and 6.7).
+     - test-top-tag-wrap, test-olist-wrap. Not yet run.
+   * - R5
+     - 1,024 equal-weight flows share one rank over 16 sublists. EXTRACT of
+       one of them must search up to 16 rows, or reports it absent and
+       duplicates it on re-push.
+     - Serious
+     - A location table holds each listed entry's sublist, written on push,
+       split and borrow, so EXTRACT reads one row.
+     - test-top-equal-ranks, test-olist-equal. Not yet run.
+   * - R6
+     - The grant FIFO is empty, the queue manager answers in the next cycle,
+       and a stalled refill delays the in-service mark. The post-grant event
+       finds the flow still marked head, is coalesced, and the flow is never
+       scheduled again.
+     - Serious
+     - The flow is in service from its decision cycle, before the grant can
+       leave (specification section 3.3).
+     - test-top-inservice. Not yet run.
+   * - R7
+     - Class 0 holds one tenant with 1,024 flows. Each decision waits for that
+       tenant's refill of 13 cycles or more, about 33 M grants/s against
+       212.5 M. A tenant with most of its class's weight does the same.
+     - Serious
+     - The committed head is backed by a queue of speculative next heads,
+       chosen with projected V_t and returned whenever a visible arrival or
+       command would change them, so one tenant can win consecutive slots.
+     - rate-top-one-tenant, rate-top-dominant. Not yet run.
+   * - R8
+     - Decisions issue at exactly one per slot, so every replay (about one per
+       64 grants) or bank stall is a slot lost for good, at most 209 M
+       grants/s.
+     - Serious
+     - The list engine accepts one operation per cycle and decisions may
+       start one per cycle, so spare cycles recover replays and stalls. Counts
+       and next minimum keys are forwarded from the row stage.
+     - rate-top, rate-olist, with replay and stall counts. Not yet run.
+   * - R9
+     - The flow state needs 3 reads and 4 writes per slot against 2 and 2 of a
+       1R1W RAM. Replication adds no write port, and banking fails when
+       events hit one bank.
+     - Serious
+     - Flow state and location sit in a multi-write memory built from 1R1W
+       RAMs, with tenant and head length split off and replicated.
+     - rate-top on the full build, RAM port-use assertion in every test. Not
+       yet run.
+   * - R10
+     - A tenant's flow a is granted and the refill returns b. a comes back with
+       S = 6,000 and is parked. b is granted with V_t = 3,000. The refill
+       PUSH_DEQ(a, 3,000) finds nothing eligible, b goes empty and the tenant
+       is stranded.
+     - Serious
+     - DEQ and PUSH_DEQ clamp the key inside the engine over the list and the
+       pushed entry and return the clamped key, so a DEQ on a non-empty parent
+       always returns an entry (specification section 6.3).
+     - test-top-clamp-park, test-olist-clamp. Not yet run.
+   * - R11
+     - 1,024 equal flows at the largest legal w^-1 (455). V_t advancing by raw
+       bytes outruns every start tag by 853,500 a round, a late flow waits
+       10,700 grants, 15.7 KB behind its fluid share, and V_t - S passes 2^23.
+     - Serious
+     - V_p advances by L x sigma_p, and a command that would let sigma_p exceed
+       the reciprocal of the children's weight sum is refused with
+       CMD_ERR_SIGMA (specification sections 5.3 and 6.3).
+     - test-top-fairness, test-top-commands. Not yet run.
+   * - R12
+     - A parked flow is moved. EXTRACT on the old tenant finds nothing, and the
+       flow is listed twice once the old tenant's refill merges it. A
+       committed head removed and re-added to another tenant is granted by
+       both.
+     - Serious
+     - Commands act on the flow where it is: a parked flow is taken out of
+       its slot in order with the refill, a speculative head is returned
+       first, and add refuses a flow that is not free (specification section
+       5.4).
+     - test-top-move, test-top-cmd-states. Not yet run.
+   * - R13
+     - The queue manager reports an arrival for a flow whose grant is still in
+       the grant FIFO. Treated as the end of service, the unflagged event
+       lists the flow with the length of the frame already granted, which can
+       then be granted twice, and the real post-grant event finds the flow
+       listed.
+     - Serious
+     - Only an event with POST_GRANT ends service. An unflagged event for a
+       flow in service is coalesced without an error, and a POST_GRANT event
+       for a flow not in service sets ERR_EVT_UNEXPECTED (specification
+       section 3.2).
+     - test-top-crossing, test-top-events. Not yet run.
+   * - R14
+     - A flow paced at 10 Mb/s is idle for one second. Its next release time
+       lies one second in the past, so it is sent at line rate until the
+       release time catches up with the time base.
+     - Moderate
+     - When an idle flow becomes backlogged, its release time becomes the
+       later of the stored value and the time base, and pacing advances from
+       there (specification section 6.7).
+     - test-top-pacing. Not yet run.
+   * - R15
+     - The committed head of a tenant in a paused class, or of a tenant waiting
+       for tokens, is removed or flushed. It moves only at its post-grant
+       event, which never comes while it cannot be granted, so the removal
+       never completes and the flow cannot be added again.
+     - Serious
+     - An ungranted committed head is withdrawn at once. The tenant commits
+       its next flow or goes inactive and is re-keyed. Only a flow already
+       granted waits for its post-grant event, which then ends the flow
+       (specification section 5.4).
+     - test-top-withdraw, test-top-flush. Not yet run.
+   * - R16
+     - A flow is moved from a tenant whose V_t is far ahead of the new
+       tenant's. It keeps its old finish tag, so it waits until the new V_t
+       catches up, or its key lands more than 2^23 from the new V_t and breaks
+       the list order.
+     - Serious
+     - A moved flow is rebased as F_new = V_new + max(0, F_old - V_old) before
+       its start tag is computed. A tenant that changes class is rebased the
+       same way against V_c, and an added flow starts at its tenant's V_t
+       (specification section 6.11).
+     - test-top-move. Not yet run.
+   * - R17
+     - Successive winners of one class lie in different sublists of one parent
+       with mixed weights. Each class decision depends on the previous one's
+       write-back, and the plan did not show that one grant per slot holds.
+     - Moderate
+     - No change of behaviour. The case is stated as part of the rate target
+       (specification section 6.12) and measured as its own variant.
+     - rate-top-mixed. Not yet run.
+   * - R18
+     - A tenant has two flows of equal w^-1, so sigma_t is half of w^-1, and
+       only one of them is backlogged. The flow becomes the committed head of
+       the inactive tenant after every post-grant event, with no list choice
+       and so no clamp. Its finish tag gains L x w^-1 per frame and V_t only
+       L x sigma_t, and after about 17,000 frames of 1,000 bytes at w^-1 = 1
+       its keys are more than 2^23 ahead of V_t. The second flow then joins
+       at V_t and the list order breaks.
+     - Serious
+     - A flow that becomes the committed head without a choice clamps V_t to
+       its start tag, as a choice would (specification sections 6.3 and 6.6).
+     - test-top-head-clamp. Not yet run.
+   * - R19
+     - A waiting paced flow is removed. Its release-list entry stays, because
+       the release list has no location table. The flow is added again and
+       gets a new backlog with a later release time, so its id is in the
+       release list twice, and the old entry releases the new backlog early.
+       The same happens to a waiting tenant whose last flow is withdrawn.
+     - Serious
+     - A waiting flow's removal is pending until its release, and add refuses
+       it until then. A waiting tenant that loses its last flow stays waiting
+       with no head, and its release makes it inactive (specification sections
+       5.4 and 6.10).
+     - test-top-cmd-states, test-top-flush. Not yet run.
+   * - R20
+     - A tenant already holds 1,024 flows and one more is added or moved to
+       it. The PUSH into its flow list returns FULL and the flow is lost
+       while its weight still counts in the tenant.
+     - Serious
+     - Add and move refuse a tenant that holds 1,024 flows with
+       CMD_ERR_TENANT_ID (specification section 5.3).
+     - test-top-commands. Not yet run.
+   * - R21
+     - A tenant holds two flows at the weight limit, so sigma_t may be 226
+       tag units per byte. One flow stays idle while the other is served at
+       50 bytes per ns for about 25 s. V_t passes the 2^48 wrap of the tag's
+       integer part, the idle flow's old F compares above it at full width,
+       and the flow starts up to 2^24 ahead of V_t.
+     - Serious
+     - F counts as ahead of V_p only when it leads by less than 2^22 + 1 tag
+       units, modulo the tag width, and otherwise S = V_p. The same rule
+       limits the lead kept by a rebase (specification sections 6.3 and
+       6.11).
+     - test-vtime-wrap, test-top-tag-wrap. Not yet run.
+

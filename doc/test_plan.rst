@@ -1,0 +1,428 @@
+=============================
+Normanton-TM Test Plan
+=============================
+
+1. Approach
+===========
+
+Normanton-TM is verified at two levels. The top-level testbench drives
+``nmt_top`` through its ports and checks it against a C transaction-level
+reference model over DPI-C, written from the Normanton-TM Block Specification
+alone. The ordered-list engine, the hardest unit, also has its own testbench
+against a plain sorted-list model, and the register file, the RAM wrapper and
+the conformance checkers have small unit tests.
+
+The top-level testbench holds SystemVerilog models of the queue manager, the
+transmit path and the pause inputs. The queue manager keeps a packet queue per
+flow, sends unflagged events on arrivals and exactly one post-grant event per
+grant, after a random delay. The transmit path accepts grants with random
+back-pressure and returns completions in random pieces. The scoreboard feeds
+the model every accepted event, completion, register write, command effect
+cycle and pause edge with its cycle, recovers each grant's decision cycle
+from ``gnt_time`` and each command's effect cycle from its result, and checks
+every grant's flow, class, length and time against the model. A C fluid-share
+checker and a C token-bucket checker, independent of the tag code, check the
+fairness and shaping bounds of the requirements on the grant stream.
+Assertions sit in bound checker modules and are on in every test.
+
+Every test is a make target, runs on fixed seeds, and fails on any mismatch,
+assertion, watchdog time-out, missing tool or missing file. Tests run on the
+reduced build (4,096 flows, 64 tenants) unless the table says otherwise. Every
+top-level test starts from random initial register and RAM contents
+(Verilator ``--x-initial unique`` with a fixed ``+verilator+seed``), so that
+anything that relies on an initial value instead of reset fails.
+
+Expected values come from the model or from the checkers, never from the
+design. Where the model and the RTL disagree, the specification decides which
+is fixed.
+
+2. Status
+=========
+
+The status of each group of tests is given in the following table. Nothing
+in this plan has been run at the top level yet, because the main path is not
+built.
+
+=========================== ======================================================
+Group                       Status
+=========================== ======================================================
+test-olist-*                Make targets defined for every test of section 3.1
+test-common-*               Make targets defined (ram, ram-macro, fifo, sync)
+test-model-*                Make targets defined (fluid, bucket, ref, dpi)
+test-top-idle-ports         Written. Temporary, checks that the ports stay idle
+                            while the main path is absent, and is removed when
+                            test-top-smoke passes
+test-top-* (six)            Make targets defined for test-top-regs, -timebase,
+                            -reset, -walk-end, -cmdq and -full-reset. The tests
+                            are not yet in the testbench
+Other test-top-*            Not yet written
+rate-olist                  Make target defined, not yet run
+rate-top                    Not yet written
+Reference model             Written with its self-test (test-model-ref). The
+                            top-level testbench still links a stub
+Token-bucket checker        Written with its self-test (test-model-bucket)
+=========================== ======================================================
+
+3. Unit tests
+=============
+
+3.1 Ordered-list engine
+-----------------------
+
+The olist testbench runs ``nmt_olist`` at small and shipped sizes against a
+sorted-list model that applies requests one at a time in acceptance order. It
+checks every response (status, entry, clamped key), every head report, the
+one-response-per-request rule, the response latency bound and the ready rules
+of the Normanton-TM Ordered-List Engine specification, section 3. The tests
+are listed in the following table.
+
+===================== ==========================================================
+Target                Drives and checks
+===================== ==========================================================
+test-olist-mixed-few  Random PUSH, DEQ, PUSH_DEQ, EXTRACT and DEQ_HEAD on two
+                      parents, both request ports, random ready back-pressure
+test-olist-mixed-many The same on 64 parents
+test-olist-wrap       Random traffic with keys on both sides of the 24-bit wrap
+                      (fails unless keys cross it)
+test-olist-split      Push into a full sublist and extract from its neighbour
+                      back to back on one parent
+test-olist-equal      1,024 equal ranks, EXTRACT of middle entries after splits
+                      and borrows
+test-olist-full       Parent at 1,024 entries, PUSH and PUSH_DEQ give FULL and
+                      change nothing
+test-olist-clamp      DEQ and PUSH_DEQ with keys below every eligibility key,
+                      the pushed entry holding the minimum, empty parent
+test-olist-race       Two PUSH_DEQs in flight on one parent, the later carrying
+                      a better entry than the earlier one's list candidate
+test-olist-reset      Reset with requests in flight, walk length, first request
+                      in the cycle ``init_done`` rises
+test-olist-release    DEQ_HEAD bursts on one group with pushes in between
+rate-olist            Accepted requests per cycle with back-to-back decisions
+                      on one parent, replay and stall counts reported
+===================== ==========================================================
+
+3.2 Other units
+---------------
+
+The other unit tests are listed in the following table.
+
+===================== ==========================================================
+Target                Drives and checks
+===================== ==========================================================
+test-common-ram       RAM wrapper read-during-write behaviour and the port-use
+                      assertion
+test-common-ram-macro The same through the macro mapping of the wrapper
+test-common-fifo      FIFO wrapper in traffic, with resets in mid-traffic
+test-common-sync      Synchronizer wrapper latency and reset value
+test-model-fluid      Fluid-share checker against hand-worked grant sequences,
+                      including one that breaks the bound
+test-model-bucket     Token-bucket and pacing checker against hand-worked
+                      grant sequences, including ones that break the bounds
+test-model-ref        Reference model self-test on hand-worked cases of the
+                      specification, sections 5 to 7
+test-vtime-wrap       nmt_vtime with virtual times and tags preset near the
+                      2^48 wrap: old tags behind by more than 2^22 + 1 units
+                      give S = V_p, leads below it give S = F, and rebase
+                      leads follow the same rule. Not yet written
+===================== ==========================================================
+
+4. Top-level tests
+==================
+
+4.1 Directed tests
+------------------
+
+The directed top-level tests are listed in the following table. Each one
+compares every grant with the model and ends by draining all traffic and
+checking that every backlogged flow was granted.
+
+====================== =========================================================
+Target                 Drives and checks
+====================== =========================================================
+test-top-smoke         One tenant, one flow: event, grant, post-grant event,
+                       idle. Grant fields, decision cycle, in-service state
+test-top-events        Every row and column of the event table (section 3.2):
+                       each flow state with unflagged, POST_GRANT and EMPTY
+                       events, bad ids, bad lengths, EMPTY alone. Error bits
+                       and counters
+test-top-crossing      Unflagged events for a flow whose grant is still in the
+                       grant FIFO, with gnt_ready held low. Flagged event ends
+                       service, unflagged one is coalesced, flagged event for a
+                       flow not in service sets ERR_EVT_UNEXPECTED
+test-top-inservice     Queue manager answering in the cycle after each grant
+                       with an empty grant FIFO while refills stall
+test-top-pending-race  Two class decisions in flight on one class, a better
+                       pending tenant in the later one
+test-top-refill-park   Event for a second flow during the refill of a one-flow
+                       tenant, which must then be granted
+test-top-clamp-park    Parked flow with a start tag beyond the tenant's
+                       virtual time while the tenant's other flow is granted
+                       and goes empty
+test-top-head-clamp    Tenant with two flows of equal w^-1 and sigma_t at half
+                       of it, only one flow backlogged for 20,000 frames, then
+                       the second joins. Both must be served as the model
+                       says, and the list-engine key-range assertion holds
+test-top-equal-ranks   1,024 equal-weight flows of one tenant (full build),
+                       reweight and move of middle flows
+test-top-tag-wrap      Flow idle while its tenant serves past 2^23 tag units,
+                       paced flow at 10 Mb/s idle for 20 ms, keys on both sides
+                       of the 24-bit wrap while the time base crosses it
+test-top-pacing        Pacing accuracy at 10 Mb/s, 1 Gb/s and 400 Gb/s, an idle
+                       paced flow that comes back (no banked credit), rate
+                       changes in every flow state
+test-top-shaping       Tenant buckets at the rate range ends, bursts, waiting
+                       tenants, token-bucket checker bound, long-run rate
+                       within 0.1%
+test-top-release-burst 1,024 flows of one group due in one ns, all tenants due
+                       in one ns, and all 1,024 flows of one tenant due in one
+                       ns while its class is paused, then resumed. Release
+                       bound on every grant
+test-top-fairness      1,024 equal flows at the largest legal w^-1 with a
+                       late-joining flow, fluid-share checker
+test-top-class         Strict priority, class enable, class bucket, in-flight
+                       limit, completions with underflow, per-class byte
+                       counters
+test-top-xoff          Pause edges at every offset from a decision, N_XOFF,
+                       grants in the FIFO delivered, pause during a release
+                       burst
+test-top-dv-lag        Back-to-back decisions of one class with mixed lengths
+                       and weights, so that the lagged V_c changes the choice
+test-top-ties          Equal finish keys at both levels, listing order after
+                       re-keying, parking and speculative returns
+test-top-commands      Every status code, the order of checks, boundary values
+                       of the weight limit, the sigma rule (exactly 2^40 and one
+                       above), the rate ranges and the rate product (2^48 - 1,
+                       2^48, 2^48 + 2^36 and one above), and an add and a move
+                       into a tenant that holds 1,024 flows. A refused command
+                       changes nothing
+test-top-cmd-states    Every flow command in every flow state (section 5.4),
+                       every tenant command in every tenant state, with the
+                       state reached at the exact effect cycle. Remove of a
+                       waiting flow followed by an add of the same id before
+                       and after its release, and withdrawal of the last flow
+                       of a waiting tenant
+test-top-withdraw      Remove, move and flush of an ungranted committed head
+                       whose class is paused, whose class is disabled, and
+                       whose tenant waits for tokens
+test-top-move          Move of a parked flow, remove and re-add of a committed
+                       head to another tenant, move and reweight while the
+                       grant is in flight, rebase of tags, tenant class change
+test-top-flush         Flush of a 1,024-flow tenant with flows in every state,
+                       add of a flushed flow before and after its post-grant
+                       event or its release, flush of a waiting tenant
+test-top-visibility    Every row of the requests-that-meet table (section 7.3)
+                       at exact cycles, and inputs at N_VIS - 1 and N_VIS
+                       before a decision
+test-top-regs          Every register: reset value, read-write bits, strobes,
+                       read-only and write-one-to-clear fields
+test-top-cmdq          Command queue fill, doorbell with the queue full,
+                       result order and effect times, commands queued during
+                       the walk
+test-top-axil          OKAY and SLVERR causes, byte strobes, address before
+                       data, data before address and both together,
+                       back-pressure on B and R, one outstanding access per
+                       direction, read and write of one register in one cycle
+test-top-errors        Every error bit, write-one-to-clear, interrupt enable,
+                       irq level
+test-top-starvation    Age limit reached with class 0 flooding, alarm cleared,
+                       limit zero
+test-top-timebase      Time base T(n) against the formula of the
+                       specification, section 6.1, increment slew during
+                       traffic, gnt_time to cycle mapping, release due cycles
+                       after a slew
+====================== =========================================================
+
+4.2 Random tests
+----------------
+
+The random tests run mixed traffic with every feature on: events at up to one
+per cycle, random back-pressure on grants, completions in random pieces,
+random pause edges, class enables and limits, and random commands at about one
+per 1,000 cycles, including moves, removes and flushes of flows in every state.
+They are listed in the following table.
+
+====================== =========================================================
+Target                 Drives and checks
+====================== =========================================================
+test-top-random        Ten fixed seeds, 200,000 cycles each, reduced build
+test-top-random-full   Two fixed seeds, 100,000 cycles each, full build
+test-top-random-errors One fixed seed with 1% bad events, refused commands and
+                       excess completions mixed in
+====================== =========================================================
+
+5. Design-review cases
+======================
+
+Each case of the design review has a test, as shown in the following table.
+The cases are described in the Normanton-TM Design Review.
+
+==== ============================================== =============================
+Case Failing case in brief                          Test
+==== ============================================== =============================
+R1   Pending tenant lost between two PUSH_DEQs      test-top-pending-race,
+                                                    test-olist-race
+R2   Flow parked during an empty refill stranded    test-top-refill-park
+R3   Release burst of one group too slow            test-top-release-burst
+R4   Stored 24-bit tags wrap while idle             test-top-tag-wrap,
+                                                    test-olist-wrap
+R5   EXTRACT among 1,024 equal ranks                test-top-equal-ranks,
+                                                    test-olist-equal
+R6   Post-grant event before the in-service mark    test-top-inservice
+R7   One tenant holding a class                     rate-top (one-tenant,
+                                                    dominant)
+R8   Replays lose slots                             rate-top, rate-olist
+R9   Flow state RAM ports over budget               rate-top (full build),
+                                                    RAM port assertion
+R10  Parked flow outside the clamp                  test-top-clamp-park,
+                                                    test-olist-clamp
+R11  Virtual time outruns tags at the weight limit  test-top-fairness,
+                                                    test-top-commands
+R12  Parked flow moved, committed head re-added     test-top-move
+R13  Unflagged event crosses a grant                test-top-crossing,
+                                                    test-top-events
+R14  Idle paced flow banks credit                   test-top-pacing
+R15  Remove or flush of an ungrantable head         test-top-withdraw,
+                                                    test-top-flush
+R16  Moved flow keeps its old tags                  test-top-move
+R17  Mixed-weight decisions in one class            rate-top (mixed)
+R18  Head placed without a choice skips the clamp   test-top-head-clamp
+R19  Removed waiting flow listed twice for release  test-top-cmd-states,
+                                                    test-top-flush
+R20  Add or move into a tenant with 1,024 flows     test-top-commands
+R21  Idle flow's tag aliases across the 2^48 wrap   test-vtime-wrap,
+                                                    test-top-tag-wrap
+==== ============================================== =============================
+
+6. Corner cases of the requirements
+===================================
+
+The corner cases named in the requirements are covered as shown in the
+following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 64 36
+
+   * - Corner case
+     - Test
+   * - Keys on both sides of the 24-bit wrap while the time base crosses it
+     - test-top-tag-wrap, test-olist-wrap
+   * - All 1,024 flows of a tenant due in the same ns while the class is
+       paused, then resumed
+     - test-top-release-burst
+   * - Push into a full sublist and extract from its neighbour back to back
+       on one parent
+     - test-olist-split
+   * - Flow moved or reweighted while its grant is in flight
+     - test-top-move, test-top-crossing
+   * - Reset under traffic with flows in every state
+     - test-top-reset-traffic
+
+7. Reset tests
+==============
+
+The block has one clock domain and one reset, so "each reset alone" is the
+block reset. The reset tests are listed in the following table. After each
+reset the model is restarted, the queue manager model forgets every grant, and
+traffic is run again and checked.
+
+====================== =========================================================
+Target                 Drives and checks
+====================== =========================================================
+test-top-reset         Reset of an idle, configured block. Every output low
+                       during reset and in cycle 0, every register at its reset
+                       value, walk length within NUM_FLOWS + 4,096 cycles
+test-top-full-reset    The same on the full build
+test-top-walk-end      An event and a completion offered in the first cycle of
+                       walk-done are accepted there, and a command written
+                       during the walk takes effect no earlier than W + N_VIS
+test-top-reset-traffic Reset in mid-traffic with flows idle, listed, parked,
+                       as speculative and committed heads, in service and
+                       waiting, with grants in the FIFO, commands queued and a
+                       flush in progress. Nothing survives the reset
+test-top-reset-walk    Reset again during the walk, and reset held for one
+                       cycle only
+test-top-first-access  AXI4-Lite read and write offered in cycle 0 (accepted in
+                       cycle 1), and a grant in the first cycle it can be
+                       issued after the walk
+
+====================== =========================================================
+
+8. Rate scenario
+================
+
+The rate target is measured by ``make rate-top`` on the full build, with all
+65,536 flows backlogged, events at one per cycle and one command per 1,000
+cycles. Each variant runs 20,000 cycles after a warm-up and reports grants per
+slot, the grant rate in M grants/s at 425 MHz, the wire rate for the variant's
+mean frame length, and the replay, bank-stall and event-ready-low counts. The
+target is one grant per slot (212.5 M grants/s), and the target fails if any
+variant falls below it. The variants are listed in the following table, each
+also runnable as ``rate-top-<variant>``.
+
+=========== ====================================================================
+Variant     Traffic
+=========== ====================================================================
+uniform     1,024 tenants of 64 flows spread over 8 classes, equal weights,
+            236-byte mean frames
+small       As uniform with 64-byte frames
+one-tenant  Class 0 holds one tenant with 1,024 flows, every other flow in lower
+            classes
+dominant    One tenant holds 90% of its class's weight
+mixed       Mixed flow and tenant weights over a 100:1 range, so that
+            successive class decisions fall in different sublists of one
+            parent
+=========== ====================================================================
+
+``rate-top`` is part of ``make test``, so that every CI run measures the
+target. The warm-up needs 65,536 cycles of events before every flow is
+backlogged, and the run lengths are set to keep the whole target within the
+CI budget. No figure has been measured yet.
+
+9. Cover points
+===============
+
+The cover points are collected in the top-level testbench and in the bound
+checkers, and each must be hit by make test. They are listed in the following
+table.
+
+================================ ===============================================
+Cover point                      Bins
+================================ ===============================================
+Event by flow state and flags    5 states plus pending removal in service and
+                                 waiting, x 3 flag forms, x accepted,
+                                 coalesced or each error
+Command by flow state and status Every flow command x every flow state,
+                                 including parked and speculative head, x
+                                 every status it can return
+Tenant transitions               Every arc between inactive, listed and
+                                 waiting, and a waiting tenant released with
+                                 no head
+
+Class gate                       Each gate closing a class that has a listed
+                                 tenant
+Clamp                            Raised V at class level and at tenant level
+D_V lag                          A decision whose choice differs from the one
+                                 the unlagged V_c would give
+Key wrap                         A decision comparing keys on both sides of the
+                                 24-bit wrap
+Release                          Same-ns ties, 1,000 or more waiting entries,
+                                 a stale entry released, bypass of the list
+Speculative head                 Returned to the list, by an arrival and by a
+                                 command
+Parking                          Parked flow merged by a refill, empty refill
+                                 taking the parked flow
+List engine                      Split, borrow, merge, replay, bank stall
+Back-pressure                    Grant FIFO full, evt_ready low, B and R held
+AXI4-Lite                        Each SLVERR cause, each byte strobe pattern
+Reset                            Reset with a flow in each state
+================================ ===============================================
+
+10. Later checks
+================
+
+Coverage (90% of lines and branches and every cover point above), formal
+proofs of the list invariants and of no loss (``make formal``), the mutant
+table (``make mutants``) and the gate-level test of the reduced build after
+``make pnr`` join once every unit runs at the top level. None of them exists
+yet.

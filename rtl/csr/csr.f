@@ -1,0 +1,10 @@
+rtl/nmt_pkg.sv
+-f rtl/common/common.f
+rtl/if/nmt_axil_if.sv
+rtl/if/nmt_csr_if.sv
+rtl/csr/nmt_csr_timebase.sv
+rtl/csr/nmt_csr_counters.sv
+rtl/csr/nmt_csr_cmdq.sv
+rtl/csr/nmt_csr_sigma_check.sv
+rtl/csr/nmt_csr_axil.sv
+rtl/csr/nmt_csr.sv
