@@ -31,7 +31,17 @@ include $(sort $(wildcard rtl/*/lint.mk dv/*/test.mk syn/*.mk))
 LINT_STAMPS := $(foreach b,$(RTL_BUILDS),$(BUILD)/lint/top_$(b).ok) \
                $(foreach u,$(LINT_UNITS),$(BUILD)/lint/unit_$(word 1,$(subst :, ,$(u))).ok)
 
-lint: tools $(LINT_STAMPS)
+lint: tools $(LINT_STAMPS) docs
+
+# Every document must parse without warnings
+DOC_CHECK := import docutils.core, docutils.utils, sys; \
+  text = open(sys.argv[1]).read(); \
+  settings = {'report_level': 2, 'halt_level': 2, 'traceback': False}; \
+  docutils.core.publish_doctree(text, source_path=sys.argv[1], settings_overrides=settings)
+
+.PHONY: docs
+docs:
+	@cd doc && for file in *.rst; do python3 -c "$(DOC_CHECK)" $$file || exit 1; done
 
 $(BUILD)/lint/top_%.ok: FORCE
 	@mkdir -p $(@D)

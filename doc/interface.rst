@@ -960,6 +960,19 @@ class, and when one tenant holds most of its class's weight. It is a
 performance target, measured by the rate tests with the replay and stall
 counters, and changes no behaviour in this section.
 
+6.13 Consecutive grants of one flow
+-----------------------------------
+
+A flow in service is in none of its tenant's lists, so it is never a
+candidate when its tenant chooses the next committed head (section 6.4, step
+5). The tenant's next head is therefore always another flow, when one is
+listed. A flow whose weight calls for consecutive grants of its tenant, which
+happens when it holds more than half of the weight of the tenant's backlogged
+flows, receives at most every other grant of its tenant while another flow is
+listed. Its service then falls behind its fluid fair share without bound,
+so the fairness bound of the requirements is not met for such a flow. This is
+listed as a known issue.
+
 7. Visibility and ordering
 ==========================
 

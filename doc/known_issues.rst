@@ -19,3 +19,13 @@ runs in make test and is reported there without failing the run.
        nmt_sched, nmt_evt, nmt_ctl)
      - Not built yet. Until these units exist, evt_ready and cpl_ready stay
        low, gnt_valid stays low and commands are not executed.
+   * - Fairness bound for a dominant flow
+     - A flow in service cannot be chosen as its tenant's next committed head
+       (specification section 6.13). A flow that holds more than half of the
+       weight of its tenant's backlogged flows therefore falls behind its
+       fluid fair share without bound, against the requirement of one
+       maximum frame. The reference model fed to the fluid-share checker
+       shows this for weights 1:2 in a run outside the test suite. Meeting
+       the bound needs the next head length before the post-grant event, or
+       a tenant that waits for that event, and neither is in the
+       architecture.

@@ -26,16 +26,14 @@ the behaviour that is.
 The engine is used three times in Normanton-TM, as shown in the following
 table.
 
-========== ================= ======== ============= ========= ======
-Instance   Parents           HEAD_N   Location      Pool      Pool
-                                      table         (full)    (reduced)
-========== ================= ======== ============= ========= ======
-Flow list  one per tenant    1        yes           3,072     192
-Tenant     one per class (8) 1        yes           40        10
-list
-Release    one per group     4        no            2,145     135
-list       plus one
-========== ================= ======== ============= ========= ======
+=============== ================= ====== ======== ============ ============
+Instance        Parents           HEAD_N Location Pool (full)  Pool
+                                         table                 (reduced)
+=============== ================= ====== ======== ============ ============
+Flow list       One per tenant    1      Yes      3,072        192
+Tenant list     One per class     1      Yes      40           10
+Release list    One per group + 1 4      No       2,145        135
+=============== ================= ====== ======== ============ ============
 
 2. Parameters
 =============
@@ -156,27 +154,27 @@ request order, to a list per parent. Each list is a sequence of entries in
 non-decreasing rank order. The operations are defined in the following
 table. ``n`` is the parent's entry count before the request.
 
-============ ================================================================
-Operation    Result
-============ ================================================================
-PUSH(e)      If n equals MAX_CHILDREN, status FULL and nothing changes.
-             Otherwise e is inserted after every entry whose rank precedes
-             or equals e.rank, status OK, and rsp_entry is e.
-DEQ(k)       If n is 0, status EMPTY and rsp_key is k. Otherwise let m be
-             the smallest eligibility key in the list and k' the later of k
-             and m. The first entry in list order whose key precedes or
-             equals k' is removed and returned in rsp_entry, rsp_key is k',
-             and status is OK.
-PUSH_DEQ(e,k) If n equals MAX_CHILDREN, status FULL and nothing changes.
-             Otherwise the result is that of PUSH(e) followed at once by
-             DEQ(k), reported as one response. When the entry removed is e
-             itself, the list is left as it was.
-EXTRACT(id)  If an entry with this id is in the parent's list, it is removed
-             and returned with status OK. Otherwise status is ABSENT and
-             nothing changes. With LOC_EN = 0 the status is BADOP.
-DEQ_HEAD     If n is 0, status EMPTY. Otherwise the first entry in list
-             order is removed and returned with status OK.
-============ ================================================================
+============== ================================================================
+Operation      Result
+============== ================================================================
+PUSH(e)        If n equals MAX_CHILDREN, status FULL and nothing changes.
+               Otherwise e is inserted after every entry whose rank precedes
+               or equals e.rank, status OK, and rsp_entry is e.
+DEQ(k)         If n is 0, status EMPTY and rsp_key is k. Otherwise let m be
+               the smallest eligibility key in the list and k' the later of k
+               and m. The first entry in list order whose key precedes or
+               equals k' is removed and returned in rsp_entry, rsp_key is k',
+               and status is OK.
+PUSH_DEQ(e,k)  If n equals MAX_CHILDREN, status FULL and nothing changes.
+               Otherwise the result is that of PUSH(e) followed at once by
+               DEQ(k), reported as one response. When the entry removed is e
+               itself, the list is left as it was.
+EXTRACT(id)    If an entry with this id is in the parent's list, it is removed
+               and returned with status OK. Otherwise status is ABSENT and
+               nothing changes. With LOC_EN = 0 the status is BADOP.
+DEQ_HEAD       If n is 0, status EMPTY. Otherwise the first entry in list
+               order is removed and returned with status OK.
+============== ================================================================
 
 An operation code outside the table gives status BADOP and changes nothing.
 The first entry in list order among entries of equal rank is the earliest
