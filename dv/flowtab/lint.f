@@ -1,0 +1,3 @@
+-f rtl/flowtab/flowtab.f
+rtl/chk/nmt_flowtab_chk.sv
+dv/flowtab/nmt_flowtab_harness.sv

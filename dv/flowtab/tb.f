@@ -1,0 +1,2 @@
+-f dv/flowtab/lint.f
+dv/flowtab/nmt_flowtab_tb.sv
