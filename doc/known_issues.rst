@@ -29,3 +29,17 @@ runs in make test and is reported there without failing the run.
        the bound needs the next head length before the post-grant event, or
        a tenant that waits for that event, and neither is in the
        architecture.
+   * - test-top-walk-end
+     - Fails. An event and a completion offered from inside reset must be
+       taken in the first cycle after the initialization walk and set their
+       errors. The event and completion ports stay closed until the main
+       path is built.
+   * - test-top-cmdq
+     - Fails. No command result is ever posted, because commands are queued
+       but not executed until nmt_ctl is built. The queue levels, sequence
+       numbers and doorbell strobes pass.
+   * - Initialization walk
+     - The walk of the flow and tenant state belongs to units not yet in the
+       top, so the top reports the walk finished in the first cycle after
+       reset. The rule that commands queued during the walk start only after
+       it is therefore not exercised.

@@ -397,7 +397,8 @@ class nmt_csr_env;
     add_register(A_ERR_STATUS, "ERR_STATUS", K_W1C, 32'h0, ERR_MASK);
     add_register(A_IRQ_ENABLE, "IRQ_ENABLE", K_RW, 32'h0, ERR_MASK);
     for (int a = 0; a < ARG_WORDS; a++) begin
-      add_register(A_CMD_ARG0 + 12'(4 * a), $sformatf("CMD_ARG%0d", a), K_RW, 32'h0, '1);
+      add_register(A_CMD_ARG0 + 12'(4 * a), $sformatf("CMD_ARG%0d", a), K_RW, 32'h0,
+                   (a == 0) ? 32'hF3FF_FFFF : (a == 5) ? 32'h00FF_FFFF : 32'hFFFF_FFFF);
     end
     add_register(A_CMD_DOORBELL, "CMD_DOORBELL", K_WO, 32'h0, '0);
     add_register(A_CMD_RESULT, "CMD_RESULT", K_DYNAMIC, 32'h0, '0);

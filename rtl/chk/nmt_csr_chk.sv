@@ -77,7 +77,7 @@ module nmt_csr_chk
   else $error("dropped command changed the queue");
 
   a_overflow_error :
-  assert property (@(posedge clk) disable iff (!rst_n) overflow |=> err_status[ERR_CMD_OVERFLOW])
+  assert property (@(posedge clk) disable iff (!rst_n) overflow |=> ##1 err_status[ERR_CMD_OVERFLOW])
   else $error("overflow did not set its error bit");
 
   // --------------------------------------------------------------------------

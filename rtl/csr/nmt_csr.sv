@@ -336,11 +336,22 @@ module nmt_csr
   logic [CLASSES-1:0] alarm_status;
   logic [CLASSES-1:0] alarm_clear;
   logic               cmd_overflow;
+  logic               cmd_overflow_q;
   logic               irq_pending;
+
+  // The doorbell's write commits one cycle before it takes effect, so its
+  // overflow is held back a cycle to set the error bit in the cycle after.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cmd_overflow_q <= 1'b0;
+    end else begin
+      cmd_overflow_q <= cmd_overflow;
+    end
+  end
 
   always_comb begin
     err_set                   = csr.error_event;
-    err_set[ERR_CMD_OVERFLOW] = err_set[ERR_CMD_OVERFLOW] | cmd_overflow;
+    err_set[ERR_CMD_OVERFLOW] = err_set[ERR_CMD_OVERFLOW] | cmd_overflow_q;
     err_set[ERR_STARVATION]   = err_set[ERR_STARVATION] | (|csr.class_alarm);
     err_set                   = err_set & ERR_IMPLEMENTED;
     err_clear                 = '0;
@@ -393,12 +404,22 @@ module nmt_csr
   assign write_arg_index = ARG_INDEX_W'(write_addr - ADDR_CMD_ARG0[AXI_ADDR_W-1:2]);
   assign read_arg_index  = ARG_INDEX_W'(read_addr - ADDR_CMD_ARG0[AXI_ADDR_W-1:2]);
 
+  // Reserved argument bits
+  localparam word_t ARG_MASK[ARG_WORDS] = '{
+      32'hF3FF_FFFF,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF,
+      32'h00FF_FFFF
+  };
+
   for (genvar a = 0; a < ARG_WORDS; a++) begin : g_cmd_arg
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         cmd_args[a] <= '0;
       end else if (write_cmd_arg && (write_arg_index == ARG_INDEX_W'(a))) begin
-        cmd_args[a] <= merge(cmd_args[a], write_data, write_strb);
+        cmd_args[a] <= merge(cmd_args[a], write_data, write_strb) & ARG_MASK[a];
       end
     end
     assign push_args[a*AXI_DATA_W+:AXI_DATA_W] = cmd_args[a];
