@@ -1,0 +1,3 @@
+-f rtl/vtime/vtime.f
+rtl/chk/nmt_vtime_chk.sv
+dv/vtime/nmt_vtime_harness.sv

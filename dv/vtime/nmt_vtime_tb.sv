@@ -1,0 +1,443 @@
+// ============================================================================
+// nmt_vtime_tb.sv : virtual-time unit test against the C reference
+// ============================================================================
+
+module nmt_vtime_tb;
+  import nmt_pkg::*;
+  import nmt_vtime_pkg::*;
+
+  // Build size, set by the test build
+  parameter int unsigned NUM_TENANTS = 64;
+
+  localparam int unsigned CTX_W = 16;
+  localparam int unsigned WATCHDOG = 2_000_000;
+  localparam longint unsigned LEAD_LIMIT = (64'd1 << 38) + (64'd1 << 16);
+  localparam int unsigned WEIGHT_LIMIT = 29_826_161;
+  localparam int unsigned SIGMA_ONE = 1 << 24;
+
+  // --------------------------------------------------------------------------
+  // Reference
+  // --------------------------------------------------------------------------
+  import "DPI-C" function void vt_ref_reset(input int tenants);
+  import "DPI-C" function void vt_ref_poke(
+    input int              tenant,
+    input longint unsigned value
+  );
+  import "DPI-C" function longint unsigned vt_ref_peek(
+    input int level,
+    input int parent
+  );
+  import "DPI-C" function longint unsigned vt_ref_class_vtime(input int c);
+  import "DPI-C" function longint unsigned vt_ref_hits(input int path);
+  import "DPI-C" function void vt_ref_op(
+    input  int              op,
+    input  int              level,
+    input  int              parent,
+    input  int              parent_new,
+    input  longint unsigned tag,
+    input  int              len,
+    input  int unsigned     inv_weight,
+    input  int unsigned     sigma,
+    input  int unsigned     key,
+    input  int              new_backlog,
+    input  int              clamp_head,
+    output longint unsigned start,
+    output longint unsigned finish
+  );
+
+  // --------------------------------------------------------------------------
+  // Harness
+  // --------------------------------------------------------------------------
+  logic                     clk;
+  logic                     rst_n;
+  logic                     req_valid;
+  logic                     req_ready;
+  vtime_op_e                req_op;
+  vtime_level_e             req_level;
+  tenant_id_t               req_parent;
+  tenant_id_t               req_parent_new;
+  tag_t                     req_tag;
+  len_t                     req_len;
+  inv_weight_t              req_inv_weight;
+  sigma_t                   req_sigma;
+  key_t                     req_key;
+  logic                     req_new_backlog;
+  logic                     req_clamp;
+  logic         [CTX_W-1:0] req_ctx;
+  logic                     rsp_valid;
+  vtime_op_e                rsp_op;
+  logic         [CTX_W-1:0] rsp_ctx;
+  tag_t                     rsp_start;
+  tag_t                     rsp_finish;
+  key_t                     rsp_start_key;
+  key_t                     rsp_finish_key;
+  tag_t                     class_vtime     [CLASSES];
+  logic                     init_done;
+
+  nmt_vtime_harness #(
+      .NUM_TENANTS(NUM_TENANTS),
+      .CTX_W      (CTX_W)
+  ) u_dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .req_valid      (req_valid),
+      .req_ready      (req_ready),
+      .req_op         (req_op),
+      .req_level      (req_level),
+      .req_parent     (req_parent),
+      .req_parent_new (req_parent_new),
+      .req_tag        (req_tag),
+      .req_len        (req_len),
+      .req_inv_weight (req_inv_weight),
+      .req_sigma      (req_sigma),
+      .req_key        (req_key),
+      .req_new_backlog(req_new_backlog),
+      .req_clamp      (req_clamp),
+      .req_ctx        (req_ctx),
+      .rsp_valid      (rsp_valid),
+      .rsp_op         (rsp_op),
+      .rsp_ctx        (rsp_ctx),
+      .rsp_start      (rsp_start),
+      .rsp_finish     (rsp_finish),
+      .rsp_start_key  (rsp_start_key),
+      .rsp_finish_key (rsp_finish_key),
+      .class_vtime    (class_vtime),
+      .init_done      (init_done)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  // --------------------------------------------------------------------------
+  // Scoreboard
+  // --------------------------------------------------------------------------
+  typedef struct {
+    vtime_op_e        op;
+    logic [CTX_W-1:0] ctx;
+    tag_t             start;
+    tag_t             finish;
+  } expect_t;
+
+  expect_t     expected_q [$];
+  int unsigned checked;
+  int unsigned errors;
+  int unsigned cycle;
+  int unsigned seed;
+  string       scenario;
+  int unsigned ops;
+  int unsigned hot_tenants[3];
+
+  // Outputs are sampled on the falling edge, clear of the flops' update.
+  always @(negedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) begin
+      $display("vtime seed %0d: FAIL, watchdog at cycle %0d", seed, cycle);
+      $fatal(1, "watchdog");
+    end
+    if (rst_n && rsp_valid) begin
+      expect_t exp;
+      if (expected_q.size() == 0) begin
+        $display("ERROR: response with nothing expected");
+        errors++;
+      end else begin
+        exp = expected_q.pop_front();
+        if (rsp_op != exp.op || rsp_ctx != exp.ctx || rsp_start != exp.start ||
+            rsp_finish != exp.finish || rsp_start_key != exp.start[16+:KEY_W] ||
+            rsp_finish_key != exp.finish[16+:KEY_W]) begin
+          errors++;
+          if (errors < 20) begin
+            $display("ERROR: op %0d ctx %0d start %h finish %h, expected op %0d ctx %0d %h %h",
+                     rsp_op, rsp_ctx, rsp_start, rsp_finish, exp.op, exp.ctx, exp.start,
+                     exp.finish);
+          end
+        end
+        checked++;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Operand choice
+  // --------------------------------------------------------------------------
+  function automatic int unsigned pick(int unsigned range);
+    return $urandom_range(range - 1, 0);
+  endfunction
+
+  function automatic longint unsigned random64();
+    return {$urandom, $urandom};
+  endfunction
+
+  // A tag placed around the parent's virtual time, across every edge of the
+  // later rule
+  function automatic tag_t tag_near(longint unsigned vtime);
+    case (pick(
+        12
+    ))
+      0:       return vtime;
+      1:       return vtime + 1;
+      2:       return vtime - 1;
+      3:       return vtime + LEAD_LIMIT - 1;
+      4:       return vtime + LEAD_LIMIT;
+      5:       return vtime + LEAD_LIMIT + 1;
+      6:       return vtime + (64'(pick(1 << 22)) << 16) + 64'(pick(1 << 16));
+      7:       return vtime - (64'(pick(1 << 22)) << 16);
+      8:       return vtime + (64'd1 << 63);
+      9:       return vtime + 64'(pick(65536));
+      10:      return 64'hffff_ffff_ffff_0000 + 64'(pick(1 << 17));
+      default: return random64();
+    endcase
+  endfunction
+
+  // A key placed around the parent's key, across the half-range edge
+  function automatic key_t key_near(longint unsigned vtime);
+    key_t base;
+    base = vtime[16+:KEY_W];
+    case (pick(
+        9
+    ))
+      0:       return base;
+      1:       return base + 1;
+      2:       return base - 1;
+      3:       return base + KEY_W'(KEY_HALF - 1);
+      4:       return base + KEY_W'(KEY_HALF);
+      5:       return base + KEY_W'(KEY_HALF + 1);
+      6:       return base + KEY_W'(pick(1 << 22));
+      7:       return KEY_W'(24'hffffff - pick(4));
+      default: return KEY_W'($urandom);
+    endcase
+  endfunction
+
+  function automatic len_t pick_len();
+    case (pick(
+        6
+    ))
+      0:       return len_t'(LEN_MIN);
+      1:       return len_t'(LEN_MAX);
+      2:       return len_t'($urandom);
+      default: return len_t'(LEN_MIN + pick(LEN_MAX - LEN_MIN + 1));
+    endcase
+  endfunction
+
+  function automatic inv_weight_t pick_inv_weight();
+    case (pick(
+        6
+    ))
+      0:       return 1;
+      1:       return WEIGHT_LIMIT;
+      2:       return 32'h0001_0000;
+      3:       return $urandom;
+      default: return 1 + pick(WEIGHT_LIMIT);
+    endcase
+  endfunction
+
+  function automatic sigma_t pick_sigma();
+    case (pick(
+        6
+    ))
+      0:       return 0;
+      1:       return SIGMA_ONE;
+      2:       return 32'hffff_ffff;
+      3:       return $urandom;
+      default: return pick(SIGMA_ONE);
+    endcase
+  endfunction
+
+  function automatic int unsigned pick_tenant(int unsigned hot_share);
+    if (pick(100) < hot_share) return hot_tenants[pick(3)];
+    return pick(NUM_TENANTS);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Stimulus
+  // --------------------------------------------------------------------------
+  task automatic idle_request();
+    req_valid       <= 1'b0;
+    req_op          <= VT_READ;
+    req_level       <= VT_TENANT;
+    req_parent      <= '0;
+    req_parent_new  <= '0;
+    req_tag         <= '0;
+    req_len         <= '0;
+    req_inv_weight  <= '0;
+    req_sigma       <= '0;
+    req_key         <= '0;
+    req_new_backlog <= 1'b0;
+    req_clamp       <= 1'b0;
+    req_ctx         <= '0;
+  endtask
+
+  task automatic reset_dut(int unsigned cycles);
+    rst_n <= 1'b0;
+    idle_request();
+    repeat (cycles) @(posedge clk);
+    expected_q.delete();
+    vt_ref_reset(NUM_TENANTS);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    while (!init_done) @(posedge clk);
+  endtask
+
+  // Places virtual times next to the tag wrap in both RAM copies, so that the
+  // full range is reached without billions of charges.
+  task automatic preload();
+    for (int unsigned t = 0; t < NUM_TENANTS; t++) begin
+      longint unsigned value;
+      case (pick(
+          4
+      ))
+        0:       value = 64'hffff_ffff_ffff_ffff - (64'(pick(1 << 20)) << 16);
+        1:       value = 64'(pick(1 << 24)) << 16;
+        2:       value = random64();
+        default: value = 64'h0000_ffff_ff00_0000 + random64() % (64'd1 << 34);
+      endcase
+      u_dut.u_vtime.u_ram_a.g_flop.mem[t] = value;
+      u_dut.u_vtime.u_ram_b.g_flop.mem[t] = value;
+      vt_ref_poke(t, value);
+    end
+  endtask
+
+  task automatic issue(int unsigned hot_share, int unsigned class_share);
+    int                          op;
+    int                          level;
+    int unsigned                 parent;
+    int unsigned                 parent_new;
+    longint unsigned             vtime;
+    longint unsigned             start;
+    longint unsigned             finish;
+    expect_t                     exp;
+    logic            [CTX_W-1:0] ctx;
+
+    level = (pick(100) < class_share) ? VT_CLASS : VT_TENANT;
+    op    = pick(5);
+    if (level == VT_CLASS && op == VT_CLAMP) op = VT_CHARGE;
+    if (level == VT_CLASS) begin
+      parent     = (pick(4) != 0) ? pick(2) : pick(CLASSES);
+      parent_new = pick(CLASSES);
+    end else begin
+      parent     = pick_tenant(hot_share);
+      parent_new = pick_tenant(hot_share);
+    end
+    vtime = vt_ref_peek(level, parent);
+    ctx   = CTX_W'($urandom);
+
+    req_valid       <= 1'b1;
+    req_op          <= vtime_op_e'(op);
+    req_level       <= vtime_level_e'(level);
+    req_parent      <= tenant_id_t'(parent);
+    req_parent_new  <= tenant_id_t'(parent_new);
+    req_tag         <= tag_near(vtime);
+    req_len         <= pick_len();
+    req_inv_weight  <= pick_inv_weight();
+    req_sigma       <= pick_sigma();
+    req_key         <= key_near(vtime);
+    req_new_backlog <= pick(4) != 0;
+    req_clamp       <= pick(2) != 0;
+    req_ctx         <= ctx;
+    @(posedge clk);
+    while (!req_ready) @(posedge clk);
+
+    vt_ref_op(int'(req_op), int'(req_level), int'(req_parent), int'(req_parent_new), req_tag,
+              int'(req_len), req_inv_weight, req_sigma, int'(req_key), int'(req_new_backlog),
+              int'(req_clamp), start, finish);
+    exp.op     = req_op;
+    exp.ctx    = ctx;
+    exp.start  = start;
+    exp.finish = finish;
+    expected_q.push_back(exp);
+  endtask
+
+  task automatic drain_and_compare();
+    idle_request();
+    repeat (VT_LATENCY + 2) @(posedge clk);
+    if (expected_q.size() != 0) begin
+      $display("ERROR: %0d responses missing", expected_q.size());
+      errors++;
+      expected_q.delete();
+    end
+    for (int c = 0; c < CLASSES; c++) begin
+      if (class_vtime[c] != vt_ref_class_vtime(c)) begin
+        $display("ERROR: class %0d vtime %h, expected %h", c, class_vtime[c], vt_ref_class_vtime(c
+                 ));
+        errors++;
+      end
+    end
+  endtask
+
+  task automatic run_ops(int unsigned count, int unsigned hot_share, int unsigned class_share,
+                         int unsigned gap_share);
+    for (int unsigned n = 0; n < count; n++) begin
+      issue(hot_share, class_share);
+      if (pick(100) < gap_share) begin
+        idle_request();
+        repeat (1 + pick(3)) @(posedge clk);
+      end
+      if (n % 2000 == 1999) drain_and_compare();
+    end
+    drain_and_compare();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Scenarios
+  // --------------------------------------------------------------------------
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("scenario=%s", scenario)) scenario = "random";
+    if (!$value$plusargs("ops=%d", ops)) ops = 20000;
+    void'($urandom(seed));
+    cycle   = 0;
+    checked = 0;
+    errors  = 0;
+    rst_n   = 1'b0;
+    for (int h = 0; h < 3; h++) hot_tenants[h] = pick(NUM_TENANTS);
+    idle_request();
+    reset_dut(4);
+
+    case (scenario)
+      "random": begin
+        run_ops(ops, 40, 25, 30);
+        preload();
+        run_ops(ops, 40, 25, 30);
+      end
+      // Operations on three tenants and two classes back to back
+      "hazard": begin
+        preload();
+        run_ops(ops, 95, 30, 3);
+      end
+      // Reset in mid-traffic, then a request in the first ready cycle
+      "reset": begin
+        preload();
+        run_ops(ops / 4, 60, 25, 10);
+        for (int r = 0; r < 3; r++) begin
+          for (int n = 0; n < 40; n++) issue(60, 25);
+          idle_request();
+          reset_dut(1 + pick(5));
+          if (r == 2) preload();
+          run_ops(ops / 4, 60, 25, 0);
+        end
+      end
+      default: begin
+        $display("vtime seed %0d: FAIL, unknown scenario %s", seed, scenario);
+        $fatal(1, "scenario");
+      end
+    endcase
+
+    // Later, not later, head clamp, key wrap, class clamp, tag wrap
+    for (int path = 0; path < 6; path++) begin
+      if (vt_ref_hits(path) == 0) begin
+        $display("ERROR: operands never reached reference path %0d", path);
+        errors++;
+      end
+    end
+    if (errors != 0 || checked == 0) begin
+      $display("vtime seed %0d: FAIL, %0d errors in %0d responses", seed, errors, checked);
+      $fatal(1, "mismatch");
+    end
+    $display(
+        "vtime %s seed %0d: PASS, %0d responses checked (%0d later, %0d head clamps, %0d key wraps, %0d class clamps, %0d tag wraps)",
+        scenario, seed, checked, vt_ref_hits(0), vt_ref_hits(2), vt_ref_hits(3), vt_ref_hits(4),
+        vt_ref_hits(5));
+    $display("1 tests passed");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,2 @@
+-f dv/vtime/lint.f
+dv/vtime/nmt_vtime_tb.sv
