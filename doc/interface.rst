@@ -807,7 +807,7 @@ visible in cycle d has been applied (section 7.2).
 7. Class charges: V_c, the class tokens and the class bytes in flight are
    charged as described below and in section 6.9.
 
-The class virtual time is charged with a lag of D_V = 4 decisions of the same
+The class virtual time is charged with a lag of D_V = 16 decisions of the same
 class. Let decisions of class c be numbered k = 0, 1, 2 from reset. Decision
 k produces its clamp value C_k and its length L_k, and the class keeps the
 running value W with W(-1) the class virtual time at reset (zero) and W(k) =

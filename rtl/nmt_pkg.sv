@@ -107,7 +107,7 @@ package nmt_pkg;
   // --------------------------------------------------------------------------
   localparam int unsigned N_VIS = 24;
   localparam int unsigned N_REL = 12;
-  localparam int unsigned D_V = 4;
+  localparam int unsigned D_V = 16;
   localparam int unsigned N_XOFF = 3;
   localparam int unsigned SLOT_CYCLES = 2;
 

@@ -18,7 +18,7 @@ extern "C" {
 #define NMT_N_VIS        24
 #define NMT_N_REL        12
 #define NMT_N_XOFF       3
-#define NMT_D_V          4
+#define NMT_D_V          16
 #define NMT_CLASSES      8
 #define NMT_LEN_MIN      64
 #define NMT_LEN_MAX      9216

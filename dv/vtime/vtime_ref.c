@@ -13,7 +13,7 @@ extern "C" {
 #endif
 
 #define CLASSES    8
-#define D_V        4
+#define D_V        16
 #define KEY_MASK   0xffffffu
 #define KEY_HALF   0x800000u
 #define LEAD_LIMIT ((1ull << 38) + (1ull << 16))
