@@ -1,0 +1,2 @@
+-f dv/root/lint.f
+dv/root/nmt_root_tb.sv
