@@ -55,7 +55,7 @@ $(BUILD)/lint/unit_%.ok: FORCE
 	@spec='$(filter $*:%,$(LINT_UNITS))'; set -- $${spec//:/ }; \
 	  top=$$2; flist=$$3; shift 3; params=""; for p in "$$@"; do params="$$params -G$$p"; done; \
 	  $(VERILATOR) --lint-only -Wall -Wno-fatal rtl/nmt_lint.vlt -f $$flist --top-module $$top $$params 2>&1 | tee $(BUILD)/lint/verilator_unit_$*.log; \
-	  ! grep -q '^%Warning\|^%Error' $(BUILD)/lint/verilator_unit_$*.log; \
+	  if grep -q '^%Warning\|^%Error' $(BUILD)/lint/verilator_unit_$*.log; then exit 1; fi; \
 	  $(SLANG) -q --top $$top -f $$flist $${params//-G/-G } 2>&1 | tee $(BUILD)/lint/slang_unit_$*.log
 	@touch $@
 

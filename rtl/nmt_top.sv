@@ -60,6 +60,21 @@ module nmt_top
 );
 
   // --------------------------------------------------------------------------
+  // Initialization walk
+  // --------------------------------------------------------------------------
+  // No unit in the top holds state that needs a walk yet, so the walk ends
+  // in the first cycle after reset.
+  logic init_done_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      init_done_q <= 1'b0;
+    end else begin
+      init_done_q <= 1'b1;
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Register port
   // --------------------------------------------------------------------------
   nmt_axil_if axil ();
@@ -97,40 +112,63 @@ module nmt_top
   );
 
   // --------------------------------------------------------------------------
-  // Pause
+  // Pause and root
   // --------------------------------------------------------------------------
+  nmt_root_if root_bus ();
+
   nmt_sync #(
       .WIDTH(CLASSES)
   ) u_xoff_sync (
       .clk     (clk),
       .rst_n   (rst_n),
       .async_in(xoff),
-      .sync_out(csr_bus.class_xoff)
+      .sync_out(root_bus.xoff_sync)
   );
+
+  nmt_root u_root (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .root (root_bus.root)
+  );
+
+  assign root_bus.enable       = csr_bus.enable;
+  assign root_bus.class_enable = csr_bus.class_enable;
+  assign root_bus.class_shape  = csr_bus.class_shape;
+  assign root_bus.class_rate   = csr_bus.class_rate;
+  assign root_bus.class_burst  = csr_bus.class_burst;
+  assign root_bus.time_inc     = csr_bus.time_inc;
+  assign csr_bus.class_xoff    = root_bus.xoff_seen;
+
+  for (genvar class_index = 0; class_index < CLASSES; class_index++) begin : g_class_limit
+    assign root_bus.class_inflight_limit[class_index] = csr_bus.class_inflight_limit[class_index];
+  end
+
+  // Completions
+  assign cpl_ready             = rst_n && init_done_q;
+  assign root_bus.cpl_valid    = cpl_valid && cpl_ready;
+  assign root_bus.cpl_class    = cpl_class;
+  assign root_bus.cpl_bytes    = cpl_bytes;
 
   // --------------------------------------------------------------------------
   // Main path not yet built
   // --------------------------------------------------------------------------
-  // Until the scheduling units are instanced, the event, grant and
-  // completion ports accept nothing, commands stay queued and no state needs
-  // an initialization walk, so the walk ends in the first cycle after reset.
-  logic init_done_q;
+  // Until the scheduling units are instanced, the event and grant ports
+  // accept nothing, no tenant is listed and commands stay queued.
+  assign csr_bus.init_done     = init_done_q;
+  assign csr_bus.cmd_ready     = 1'b0;
+  assign csr_bus.result_valid  = 1'b0;
+  assign csr_bus.result        = '0;
+  assign csr_bus.result_time   = '0;
+  assign csr_bus.class_alarm   = '0;
+  assign root_bus.class_listed = '0;
+  assign root_bus.dec_valid    = 1'b0;
+  assign root_bus.charge_valid = 1'b0;
+  assign root_bus.charge_len   = '0;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      init_done_q <= 1'b0;
-    end else begin
-      init_done_q <= 1'b1;
-    end
+  always_comb begin
+    csr_bus.error_event                    = '0;
+    csr_bus.error_event[ERR_CPL_UNDERFLOW] = root_bus.cpl_underflow;
   end
-
-  assign csr_bus.init_done       = init_done_q;
-  assign csr_bus.cmd_ready       = 1'b0;
-  assign csr_bus.result_valid    = 1'b0;
-  assign csr_bus.result          = '0;
-  assign csr_bus.result_time     = '0;
-  assign csr_bus.class_alarm     = '0;
-  assign csr_bus.error_event     = '0;
   assign csr_bus.grant           = 1'b0;
   assign csr_bus.grant_class     = '0;
   assign csr_bus.grant_len       = '0;
@@ -144,7 +182,6 @@ module nmt_top
   end
 
   assign evt_ready = 1'b0;
-  assign cpl_ready = 1'b0;
   assign gnt_valid = 1'b0;
   assign gnt_flow  = '0;
   assign gnt_class = '0;

@@ -26,13 +26,20 @@ class nmt_test_base;
   // --------------------------------------------------------------------------
   // Bits that change on their own are left out, and so is one register the
   // caller has written since the reset.
+  // A completion accepted after the reset finds no bytes in flight, so its
+  // underflow error may already be set when ERR_STATUS is read.
   task automatic check_reset_values(string when, reg_addr_t written = REG_ID);
     reg_desc_t regs[$];
+    reg_data_t ignore;
     reg_map(regs);
     foreach (regs[i])
-      if (regs[i].addr != written || written == REG_ID)
-        env.master.read_check(regs[i].addr, regs[i].reset, ~regs[i].live, $sformatf(
+      if (regs[i].addr != written || written == REG_ID) begin
+        ignore = regs[i].live;
+        if (regs[i].addr == REG_ERR_STATUS && env.dma.completions_sent != 0)
+          ignore |= reg_data_t'(1) << 3;
+        env.master.read_check(regs[i].addr, regs[i].reset, ~ignore, $sformatf(
                               "%s: reset value of %s", when, regs[i].name));
+      end
   endtask
 
   // --------------------------------------------------------------------------
