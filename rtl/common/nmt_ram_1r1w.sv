@@ -175,15 +175,11 @@ module nmt_ram_1r1w #(
 `ifdef VERILATOR
     // Fill with random words, because a zero start under this simulator
     // would hide a read before the first write.
-    localparam int unsigned RANDOM_WORDS = (WIDTH + 31) / 32;
     initial begin
-      logic [WIDTH-1:0] fill;
       for (int unsigned entry = 0; entry < DEPTH; entry++) begin
-        fill = '0;
-        for (int unsigned word = 0; word < RANDOM_WORDS; word++) begin
-          fill = WIDTH'({fill, $urandom});
+        for (int unsigned bit_index = 0; bit_index < WIDTH; bit_index++) begin
+          mem[entry][bit_index] = 1'($urandom);
         end
-        mem[entry] = fill;
       end
     end
 `endif

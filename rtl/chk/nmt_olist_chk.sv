@@ -1,0 +1,393 @@
+// ============================================================================
+// nmt_olist_chk.sv : ordered-list engine port and list invariant checks
+// ============================================================================
+module nmt_olist_chk
+  import nmt_pkg::*;
+#(
+    parameter int unsigned PARENTS    = 64,
+    parameter int unsigned POOL_SIZE  = 192,
+    parameter int unsigned BANKS      = 4,
+    parameter int unsigned ENTRIES    = 64,
+    parameter int unsigned SLOTS      = 32,
+    parameter bit          LOC_EN     = 1'b1,
+    parameter int unsigned LOC_DEPTH  = 4096,
+    parameter int unsigned PARENT_W   = 10,
+    parameter int unsigned STAGES     = 24,
+    parameter int unsigned DESC_W     = 64,
+    parameter int unsigned ROW_ADDR_W = 6
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Ports
+    input logic                         dec_valid,
+    input logic                         dec_ready,
+    input olist_op_e                    dec_op,
+    input logic          [PARENT_W-1:0] dec_parent,
+    input olist_entry_t                 dec_entry,
+    input key_t                         dec_key,
+    input logic                         mnt_valid,
+    input logic                         mnt_ready,
+    input olist_op_e                    mnt_op,
+    input logic          [PARENT_W-1:0] mnt_parent,
+    input olist_entry_t                 mnt_entry,
+    input key_t                         mnt_key,
+    input logic                         rsp_valid,
+    input olist_op_e                    rsp_op,
+    input logic          [PARENT_W-1:0] rsp_parent,
+    input olist_status_e                rsp_status,
+    input logic                         head_valid,
+    input logic          [PARENT_W-1:0] head_parent,
+    input logic                         init_done,
+
+    // Pipeline
+    input logic                                                   advance,
+    input logic                                                   walk_active,
+    input logic                                                   desc_wr_en,
+    input logic         [$clog2((PARENTS < 2) ? 2 : PARENTS)-1:0] desc_wr_addr,
+    input logic         [                             DESC_W-1:0] desc_wr_data,
+    input logic         [                              BANKS-1:0] bank_wr_en,
+    input logic         [                         ROW_ADDR_W-1:0] bank_wr_addr[BANKS],
+    input olist_entry_t [                            ENTRIES-1:0] bank_wr_data[BANKS]
+);
+
+  localparam int unsigned LIST_MAX = ENTRIES * SLOTS / 2;
+  localparam int unsigned PTR_W = (POOL_SIZE > 1) ? $clog2(POOL_SIZE) : 1;
+  localparam int unsigned CNT_W = $clog2(ENTRIES + 1);
+  localparam int unsigned USED_W = $clog2(SLOTS + 1);
+  localparam int unsigned TOTAL_W = $clog2(LIST_MAX + 1);
+  localparam int unsigned BANK_W = $clog2(BANKS);
+  localparam int unsigned OUT_W = $clog2(STAGES + 4);
+  localparam int unsigned STALL_LIMIT = 16;
+  localparam int unsigned SHADOW_ROWS = (1 << ROW_ADDR_W) * BANKS;
+
+  typedef struct packed {
+    logic [PTR_W-1:0] ptr;
+    logic [CNT_W-1:0] count;
+    key_t             min_rank;
+    key_t             min_key;
+  } slot_t;
+
+  typedef struct packed {
+    logic [TOTAL_W-1:0] total;
+    logic [USED_W-1:0]  used;
+    slot_t [SLOTS-1:0]  slot;
+  } desc_t;
+
+  typedef olist_entry_t [ENTRIES-1:0] row_t;
+
+  if ($bits(desc_t) != DESC_W) begin : g_layout_check
+    $error("nmt_olist_chk: descriptor layout differs from the engine");
+  end
+
+  // --------------------------------------------------------------------------
+  // Shadow rows and counts
+  // --------------------------------------------------------------------------
+  desc_t               desc;
+  row_t                rows_q  [SHADOW_ROWS];
+  logic  [TOTAL_W-1:0] totals_q[    PARENTS];
+
+  assign desc = desc_t'(desc_wr_data);
+
+  always_ff @(posedge clk) begin
+    for (int unsigned bank = 0; bank < BANKS; bank++) begin
+      if (bank_wr_en[bank]) begin
+        rows_q[(int'(bank_wr_addr[bank])<<BANK_W)+bank] <= bank_wr_data[bank];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int unsigned parent = 0; parent < PARENTS; parent++) begin
+        totals_q[parent] <= '0;
+      end
+    end else if (desc_wr_en && !walk_active && 32'(desc_wr_addr) < PARENTS) begin
+      totals_q[desc_wr_addr] <= desc.total;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Descriptor write-back
+  // --------------------------------------------------------------------------
+  logic chain_sorted;
+  logic summaries_exact;
+  logic no_adjacent_partial;
+  logic total_matches;
+  logic pointers_distinct;
+
+  always_comb begin
+    int unsigned sum;
+    int unsigned count;
+    row_t        row;
+    row_t        previous;
+    key_t        smallest;
+    chain_sorted        = 1'b1;
+    summaries_exact     = 1'b1;
+    no_adjacent_partial = 1'b1;
+    pointers_distinct   = 1'b1;
+    sum                 = 0;
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      row      = rows_q[desc.slot[slot].ptr];
+      previous = rows_q[desc.slot[(slot>0)?slot-1 : 0].ptr];
+      count    = int'(desc.slot[slot].count);
+      smallest = row[0].key;
+      if (USED_W'(slot) < desc.used) begin
+        sum = sum + count;
+        if (count == 0 || count > ENTRIES) begin
+          summaries_exact = 1'b0;
+          count           = 1;
+        end
+        for (int unsigned entry = 1; entry < ENTRIES; entry++) begin
+          if (entry < count) begin
+            if (!key_le(row[entry-1].rank, row[entry].rank)) begin
+              chain_sorted = 1'b0;
+            end
+            if (key_lt(row[entry].key, smallest)) begin
+              smallest = row[entry].key;
+            end
+          end
+        end
+        if (desc.slot[slot].min_rank != row[0].rank || desc.slot[slot].min_key != smallest) begin
+          summaries_exact = 1'b0;
+        end
+        if (slot > 0) begin
+          if (!key_le(previous[desc.slot[slot-1].count-CNT_W'(1)].rank, row[0].rank)) begin
+            chain_sorted = 1'b0;
+          end
+          if (desc.slot[slot-1].count != CNT_W'(ENTRIES) &&
+              desc.slot[slot].count != CNT_W'(ENTRIES)) begin
+            no_adjacent_partial = 1'b0;
+          end
+        end
+        for (int unsigned other = 0; other < slot; other++) begin
+          if (desc.slot[other].ptr == desc.slot[slot].ptr) begin
+            pointers_distinct = 1'b0;
+          end
+        end
+      end
+    end
+    total_matches = (int'(desc.total) == sum) && (sum <= LIST_MAX);
+  end
+
+  logic write_back;
+
+  assign write_back = desc_wr_en && !walk_active;
+
+  a_sorted :
+  assert property (@(posedge clk) disable iff (!rst_n) write_back |-> chain_sorted)
+  else $error("parent %0d written back out of rank order", desc_wr_addr);
+
+  a_summaries :
+  assert property (@(posedge clk) disable iff (!rst_n) write_back |-> summaries_exact)
+  else $error("parent %0d written back with a stale summary", desc_wr_addr);
+
+  a_adjacent :
+  assert property (@(posedge clk) disable iff (!rst_n) write_back |-> no_adjacent_partial)
+  else $error("parent %0d has two adjacent partly full sublists", desc_wr_addr);
+
+  a_total :
+  assert property (@(posedge clk) disable iff (!rst_n) write_back |-> total_matches)
+  else $error("parent %0d count %0d differs from its sublists", desc_wr_addr, desc.total);
+
+  a_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n) write_back |-> pointers_distinct)
+  else $error("parent %0d holds one sublist twice", desc_wr_addr);
+
+  a_write_parent :
+  assert property (@(posedge clk) disable iff (!rst_n) write_back |-> 32'(desc_wr_addr) < PARENTS)
+  else $error("descriptor write to parent %0d", desc_wr_addr);
+
+  // --------------------------------------------------------------------------
+  // Requests
+  // --------------------------------------------------------------------------
+  function automatic logic carries_id(input olist_op_e op);
+    return op == OL_PUSH || op == OL_PUSH_DEQ || op == OL_EXTRACT;
+  endfunction
+
+  a_ready_walk :
+  assert property (@(posedge clk) disable iff (!rst_n) !init_done |-> !dec_ready && !mnt_ready)
+  else $error("request accepted before init_done");
+
+  a_one_accept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(dec_valid && mnt_valid && dec_ready && mnt_ready))
+  else $error("both request ports accepted in one cycle");
+
+  a_dec_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dec_valid && !dec_ready |=> dec_valid && $stable(
+      dec_op
+  ) && $stable(
+      dec_parent
+  ) && $stable(
+      dec_entry
+  ) && $stable(
+      dec_key
+  ))
+  else $error("decision request changed before its transfer");
+
+  a_mnt_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mnt_valid && !mnt_ready |=> mnt_valid && $stable(
+      mnt_op
+  ) && $stable(
+      mnt_parent
+  ) && $stable(
+      mnt_entry
+  ) && $stable(
+      mnt_key
+  ))
+  else $error("maintenance request changed before its transfer");
+
+  a_dec_parent :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_valid |-> 32'(dec_parent) < PARENTS)
+  else $error("decision request for parent %0d", dec_parent);
+
+  a_mnt_parent :
+  assert property (@(posedge clk) disable iff (!rst_n) mnt_valid |-> 32'(mnt_parent) < PARENTS)
+  else $error("maintenance request for parent %0d", mnt_parent);
+
+  if (LOC_EN) begin : g_id_range
+    a_dec_id :
+    assert property (@(posedge clk) disable iff (!rst_n) dec_valid && carries_id(
+        dec_op
+    ) |-> 32'(dec_entry.id) < LOC_DEPTH)
+    else $error("decision request for id %0d", dec_entry.id);
+
+    a_mnt_id :
+    assert property (@(posedge clk) disable iff (!rst_n) mnt_valid && carries_id(
+        mnt_op
+    ) |-> 32'(mnt_entry.id) < LOC_DEPTH)
+    else $error("maintenance request for id %0d", mnt_entry.id);
+  end
+
+  // --------------------------------------------------------------------------
+  // Responses
+  // --------------------------------------------------------------------------
+  function automatic logic [TOTAL_W-1:0] total_of(input logic [PARENT_W-1:0] parent);
+    logic [TOTAL_W-1:0] total;
+    total = '0;
+    for (int unsigned index = 0; index < PARENTS; index++) begin
+      if (32'(parent) == index) begin
+        total = totals_q[index];
+      end
+    end
+    return total;
+  endfunction
+
+  logic [OUT_W-1:0] outstanding_q;
+  logic             accept;
+
+  assign accept = (dec_valid && dec_ready) || (mnt_valid && mnt_ready);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      outstanding_q <= '0;
+    end else begin
+      outstanding_q <= outstanding_q + OUT_W'(accept) - OUT_W'(rsp_valid);
+    end
+  end
+
+  a_response_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> outstanding_q != '0 || accept)
+  else $error("response without an accepted request");
+
+  a_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) outstanding_q <= OUT_W'(STAGES + 1))
+  else $error("%0d requests outstanding", outstanding_q);
+
+  a_head_with_response :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_valid |-> rsp_valid && head_parent == rsp_parent && rsp_status == OLS_OK)
+  else $error("head report without a matching response");
+
+  a_deq_returns :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_valid && rsp_op == OL_DEQ && rsp_status == OLS_EMPTY |-> total_of(
+      rsp_parent
+  ) == '0)
+  else $error("DEQ on parent %0d with entries returned EMPTY", rsp_parent);
+
+  a_push_deq_returns :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_valid && rsp_op == OL_PUSH_DEQ |-> rsp_status != OLS_EMPTY)
+  else $error("PUSH_DEQ returned EMPTY");
+
+  // --------------------------------------------------------------------------
+  // Progress
+  // --------------------------------------------------------------------------
+  logic [$clog2(STALL_LIMIT+1)-1:0] stalled_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || advance) begin
+      stalled_q <= '0;
+    end else if (32'(stalled_q) != STALL_LIMIT) begin
+      stalled_q <= stalled_q + 1'b1;
+    end
+  end
+
+  a_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(stalled_q) < STALL_LIMIT)
+  else $error("pipeline held for %0d cycles", STALL_LIMIT);
+
+  // --------------------------------------------------------------------------
+  // Coverage
+  // --------------------------------------------------------------------------
+  c_full_parent :
+  cover property (@(posedge clk) disable iff (!rst_n) rsp_valid && rsp_status == OLS_FULL);
+
+  c_extract_absent :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      rsp_valid && rsp_op == OL_EXTRACT && rsp_status == OLS_ABSENT);
+
+  c_both_ports :
+  cover property (@(posedge clk) disable iff (!rst_n) dec_valid && mnt_valid && mnt_ready);
+
+endmodule
+
+`ifndef SYNTHESIS
+bind nmt_olist nmt_olist_chk #(
+    .PARENTS   (PARENTS),
+    .POOL_SIZE (POOL_SIZE),
+    .BANKS     (BANKS),
+    .ENTRIES   (ENTRIES),
+    .SLOTS     (SLOTS),
+    .LOC_EN    (LOC_EN),
+    .LOC_DEPTH (LOC_DEPTH),
+    .PARENT_W  (PARENT_W),
+    .STAGES    (STAGES),
+    .DESC_W    ($bits(desc_t)),
+    .ROW_ADDR_W(ROW_ADDR_W)
+) u_olist_chk (
+    .clk         (bus.clk),
+    .rst_n       (bus.rst_n),
+    .dec_valid   (bus.dec_valid),
+    .dec_ready   (bus.dec_ready),
+    .dec_op      (bus.dec_op),
+    .dec_parent  (bus.dec_parent),
+    .dec_entry   (bus.dec_entry),
+    .dec_key     (bus.dec_key),
+    .mnt_valid   (bus.mnt_valid),
+    .mnt_ready   (bus.mnt_ready),
+    .mnt_op      (bus.mnt_op),
+    .mnt_parent  (bus.mnt_parent),
+    .mnt_entry   (bus.mnt_entry),
+    .mnt_key     (bus.mnt_key),
+    .rsp_valid   (bus.rsp_valid),
+    .rsp_op      (bus.rsp_op),
+    .rsp_parent  (bus.rsp_parent),
+    .rsp_status  (bus.rsp_status),
+    .head_valid  (bus.head_valid),
+    .head_parent (bus.head_parent),
+    .init_done   (bus.init_done),
+    .advance     (advance),
+    .walk_active (walk_active_q),
+    .desc_wr_en  (desc_wr_en),
+    .desc_wr_addr(desc_wr_addr),
+    .desc_wr_data(desc_wr_data),
+    .bank_wr_en  (bank_wr_en),
+    .bank_wr_addr(bank_wr_addr),
+    .bank_wr_data(bank_wr_data)
+);
+`endif

@@ -1,0 +1,152 @@
+// ============================================================================
+// nmt_olist_rows.sv : sublist row bank scheduling
+// ============================================================================
+module nmt_olist_rows
+  import nmt_pkg::*;
+#(
+    parameter int unsigned ENTRIES    = 64,
+    parameter int unsigned BANKS      = 4,
+    parameter int unsigned PTR_W      = 8,
+    parameter int unsigned ROW_ADDR_W = 6
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic advance,
+    input logic advance_q,
+
+    // Reads of the operation in the read stage
+    input  logic         [        2:0] read_need,
+    input  logic         [  PTR_W-1:0] read_ptr  [3],
+    input  logic         [  PTR_W-1:0] land_ptr  [3],
+    output olist_entry_t [ENTRIES-1:0] land_rows [3],
+    output logic                       read_stall,
+
+    // Writes of the operation in the write stage
+    input  logic         [        1:0] write_need,
+    input  logic         [  PTR_W-1:0] write_ptr  [2],
+    input  olist_entry_t [ENTRIES-1:0] write_rows [2],
+    output logic                       write_stall,
+
+    // Bank ports
+    output logic         [     BANKS-1:0] bank_rd_en,
+    output logic         [ROW_ADDR_W-1:0] bank_rd_addr[BANKS],
+    input  olist_entry_t [   ENTRIES-1:0] bank_rd_data[BANKS],
+    output logic         [     BANKS-1:0] bank_wr_en,
+    output logic         [ROW_ADDR_W-1:0] bank_wr_addr[BANKS],
+    output olist_entry_t [   ENTRIES-1:0] bank_wr_data[BANKS]
+);
+
+  localparam int unsigned BANK_W = $clog2(BANKS);
+
+  typedef olist_entry_t [ENTRIES-1:0] row_t;
+
+  // The bank is the low bits of the pointer.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [BANK_W-1:0] bank_of(input logic [PTR_W-1:0] ptr);
+    return ptr[BANK_W-1:0];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic [ROW_ADDR_W-1:0] row_of(input logic [PTR_W-1:0] ptr);
+    return ROW_ADDR_W'(ptr >> BANK_W);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Reads
+  // --------------------------------------------------------------------------
+  // Rows that share a bank are read in successive cycles while the stage
+  // holds. Each read lands one cycle later in the stage that then owns the
+  // operation, so a row read while the pipeline waits is kept in the read
+  // stage until it moves.
+  logic [2:0] read_done_q;
+  logic [2:0] read_pick;
+  logic [2:0] read_pick_q;
+  row_t       read_hold_q [3];
+  row_t       read_rows   [3];
+  row_t       land_hold_q [3];
+
+  always_comb begin
+    read_pick  = '0;
+    bank_rd_en = '0;
+    for (int unsigned bank = 0; bank < BANKS; bank++) begin
+      bank_rd_addr[bank] = '0;
+    end
+    for (int unsigned row = 0; row < 3; row++) begin
+      if (read_need[row] && !read_done_q[row] && !bank_rd_en[bank_of(read_ptr[row])]) begin
+        read_pick[row]                       = 1'b1;
+        bank_rd_en[bank_of(read_ptr[row])]   = 1'b1;
+        bank_rd_addr[bank_of(read_ptr[row])] = row_of(read_ptr[row]);
+      end
+    end
+    read_stall = (read_need & ~read_done_q & ~read_pick) != '0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_done_q <= '0;
+      read_pick_q <= '0;
+    end else begin
+      read_pick_q <= read_pick;
+      if (advance) begin
+        read_done_q <= '0;
+      end else begin
+        read_done_q <= read_done_q | read_pick;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned row = 0; row < 3; row++) begin
+      if (read_pick_q[row] && !advance_q) begin
+        read_rows[row] = bank_rd_data[bank_of(read_ptr[row])];
+      end else begin
+        read_rows[row] = read_hold_q[row];
+      end
+      if (read_pick_q[row] && advance_q) begin
+        land_rows[row] = bank_rd_data[bank_of(land_ptr[row])];
+      end else begin
+        land_rows[row] = land_hold_q[row];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned row = 0; row < 3; row++) begin
+      read_hold_q[row] <= read_rows[row];
+      land_hold_q[row] <= advance ? read_rows[row] : land_rows[row];
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Writes
+  // --------------------------------------------------------------------------
+  logic [1:0] write_done_q;
+  logic [1:0] write_pick;
+
+  always_comb begin
+    write_pick = '0;
+    bank_wr_en = '0;
+    for (int unsigned bank = 0; bank < BANKS; bank++) begin
+      bank_wr_addr[bank] = '0;
+      bank_wr_data[bank] = write_rows[0];
+    end
+    for (int unsigned row = 0; row < 2; row++) begin
+      if (write_need[row] && !write_done_q[row] && !bank_wr_en[bank_of(write_ptr[row])]) begin
+        write_pick[row]                       = 1'b1;
+        bank_wr_en[bank_of(write_ptr[row])]   = 1'b1;
+        bank_wr_addr[bank_of(write_ptr[row])] = row_of(write_ptr[row]);
+        bank_wr_data[bank_of(write_ptr[row])] = write_rows[row];
+      end
+    end
+    write_stall = (write_need & ~write_done_q & ~write_pick) != '0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || advance) begin
+      write_done_q <= '0;
+    end else begin
+      write_done_q <= write_done_q | write_pick;
+    end
+  end
+
+endmodule
