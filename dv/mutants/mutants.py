@@ -86,7 +86,7 @@ def logic_lines(path):
 # ----------------------------------------------------------------------------
 def expression_start(code):
     """Index where the right-hand side or condition starts."""
-    assignment = re.match(r"\s*(assign\s+)?[\w.\[\]:+\-' ]+?\s*(<=|=)(?!=)\s*", code)
+    assignment = re.match(r"\s*(assign\s+)?[\w.\[\]:+\-' {},]+?\s*(<=|=)(?!=)\s*", code)
     if assignment and not code.lstrip().startswith(("if", "else")):
         return assignment.end()
     return 0
