@@ -15,6 +15,7 @@ import tempfile
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 TABLE = os.path.join("dv", "mutants", "mutants.tsv")
 WAIVERS = os.path.join("dv", "mutants", "waivers.tsv")
+EQUIVALENT = os.path.join("dv", "mutants", "equivalent.tsv")
 COLUMNS = ["id", "file", "line", "old", "new", "test"]
 MAX_WAIVERS = 2
 TABLE_HEAD = (
@@ -209,6 +210,68 @@ def read_waivers():
     return waivers
 
 
+def read_equivalent():
+    """Survivors to prove equivalent with eqy: id, top, file list, parameters."""
+    entries = {}
+    path = os.path.join(ROOT, EQUIVALENT)
+    if os.path.exists(path):
+        with open(path) as handle:
+            for text in handle:
+                if text.startswith("#") or not text.strip():
+                    continue
+                fields = text.rstrip("\n").split("\t")
+                if len(fields) != 5 or not fields[4].strip():
+                    sys.exit("equivalence entry needs id, top, file list, parameters, reason")
+                entries[fields[0]] = fields[1:]
+    return entries
+
+
+def slang_args(folder, flist):
+    """read_slang arguments for a file list, with paths inside folder."""
+    args = []
+    with open(os.path.join(folder, flist)) as handle:
+        for text in handle:
+            item = text.strip()
+            if not item or item.startswith("//"):
+                continue
+            if item.startswith("-f "):
+                args += slang_args(folder, item[3:].strip())
+            elif item.startswith("+define+"):
+                args += ["-D", item[len("+define+"):]]
+            elif item.startswith("+incdir+"):
+                args += ["-I", os.path.join(folder, item[len("+incdir+"):])]
+            else:
+                args.append(os.path.join(folder, item))
+    return args
+
+
+def prove_equivalent(build, row, entry, timeout):
+    """Runs eqy between the unchanged copy and the mutant copy."""
+    top, flist, params = entry[0], entry[1], entry[2].split()
+    work = os.path.join(build, row["id"] + "-eqy")
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(work)
+    config = os.path.join(work, "equiv.eqy")
+    generics = " ".join("-G " + item for item in params)
+    with open(config, "w") as handle:
+        for side, folder in (("gold", os.path.join(build, "baseline")),
+                             ("gate", os.path.join(build, row["id"]))):
+            handle.write("[%s]\n" % side)
+            handle.write("read_slang %s --top %s %s\n" % (
+                " ".join(slang_args(folder, flist)), top, generics))
+            handle.write("prep -top %s\nmemory_map\nflatten\n\n" % top)
+        handle.write("[strategy sby]\nuse sby\ndepth 10\nengine smtbmc yices\n")
+    log = os.path.join(build, row["id"] + "-eqy.log")
+    try:
+        with open(log, "w") as handle:
+            result = subprocess.run(["eqy", "-f", "-d", os.path.join(work, "run"), config],
+                                    stdout=handle, stderr=subprocess.STDOUT, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return False
+    with open(log, errors="replace") as handle:
+        return result.returncode == 0 and "Successfully proved" in handle.read()
+
+
 def seeded_bytes(seed, size=1 << 20):
     stream = bytearray()
     counter = 0
@@ -355,6 +418,13 @@ def run(args):
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         verdicts = list(pool.map(lambda row: run_mutant(build, row, args.timeout), rows))
 
+    # A survivor listed for eqy counts only when the proof succeeds.
+    equivalent = read_equivalent()
+    for index, row in enumerate(rows):
+        if verdicts[index] == "survived" and row["id"] in equivalent:
+            if prove_equivalent(build, row, equivalent[row["id"]], args.timeout):
+                verdicts[index] = "equivalent"
+
     failures = 0
     with open(os.path.join(build, "results.tsv"), "w") as results:
         for row, verdict in zip(rows, verdicts):
@@ -364,6 +434,8 @@ def run(args):
                     note = "waived: " + waivers[row["id"]]
                 else:
                     failures += 1
+            elif verdict == "equivalent":
+                note = "proved by eqy: " + equivalent[row["id"]][3]
             elif verdict in ("gone", "no build"):
                 note = "remove this row from the table"
             line = "%-5s %-9s %-12s %s:%s  %s" % (row["id"], verdict, row["test"], row["file"],
