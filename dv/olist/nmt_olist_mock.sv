@@ -1,0 +1,232 @@
+// ============================================================================
+// nmt_olist_mock.sv : testbench mock of nmt_olist, never shipped
+// ============================================================================
+// Behavioural stand-in used only to check the unit testbench itself. It is in
+// no RTL file list. A fault can be injected (+mock_fault=entry, key, head,
+// order, ready, share or drop) to show that the testbench catches it.
+
+module nmt_olist_mock
+  import nmt_pkg::*;
+#(
+    parameter int unsigned PARENTS    = 64,
+    parameter int unsigned POOL_SIZE  = 192,
+    parameter int unsigned BANKS      = 4,
+    parameter int unsigned ENTRIES    = 64,
+    parameter int unsigned SLOTS      = 32,
+    parameter bit          LOC_EN     = 1'b1,
+    parameter int unsigned LOC_DEPTH  = 4096,
+    parameter bit          DESC_FLOPS = 1'b0,
+    parameter int unsigned MNT_SHARE  = 4,
+    parameter int unsigned PARENT_W   = 10,
+    parameter int unsigned TAG_W      = 8,
+    parameter int unsigned HEAD_N     = 1
+) (
+    input logic               clk,
+    input logic               rst_n,
+          nmt_olist_if.engine bus
+);
+
+  localparam int unsigned MAX_KIDS = ENTRIES * SLOTS / 2;
+  localparam int unsigned WALK = PARENTS + POOL_SIZE;
+  localparam int unsigned HEAD_CNT_W = $clog2(HEAD_N + 1);
+
+  typedef struct {
+    int unsigned         due;
+    olist_op_e           op;
+    logic [PARENT_W-1:0] parent;
+    logic [TAG_W-1:0]    tag;
+    olist_status_e       status;
+    olist_entry_t        entry;
+    key_t                key;
+    bit                  head;
+    int                  head_count;
+    olist_entry_t        head_entry[HEAD_N];
+  } response_t;
+
+  olist_entry_t        lists       [PARENTS] [$];
+  response_t           pending     [      $];
+  int unsigned         now;
+  int unsigned         walk_count;
+  int unsigned         mnt_wait;
+  int unsigned         fault_count;
+  logic         [15:0] lfsr;
+  string               fault;
+
+  initial if (!$value$plusargs("mock_fault=%s", fault)) fault = "none";
+
+  // --------------------------------------------------------------------------
+  // Ready
+  // --------------------------------------------------------------------------
+  logic stall;
+  logic mnt_first;
+
+  assign stall = lfsr[3:0] == 4'd0;
+  assign mnt_first = mnt_wait >= MNT_SHARE && fault != "share";
+  assign bus.dec_ready = rst_n && bus.init_done && !stall && !(mnt_first && bus.mnt_valid);
+  assign bus.mnt_ready = rst_n && bus.init_done && !stall && (mnt_first || !bus.dec_valid ||
+                                                     fault == "ready");
+
+  // --------------------------------------------------------------------------
+  // List behaviour
+  // --------------------------------------------------------------------------
+  function automatic void apply(input olist_op_e op, input int parent, input olist_entry_t entry,
+                                input key_t key, inout response_t rsp);
+    olist_entry_t previous [$];
+    int           at;
+    key_t         smallest;
+    int           count;
+
+    count = lists[parent].size();
+    for (int i = 0; i < count && i < int'(HEAD_N); i++) previous.push_back(lists[parent][i]);
+    rsp.status = OLS_BADOP;
+    rsp.entry  = '0;
+    rsp.key    = key;
+
+    case (op)
+      OL_PUSH, OL_PUSH_DEQ: begin
+        if (count >= int'(MAX_KIDS)) begin
+          rsp.status = OLS_FULL;
+        end else begin
+          at = count;
+          while (at > 0 && !key_le(lists[parent][at-1].rank, entry.rank)) at--;
+          lists[parent].insert(at, entry);
+          rsp.status = OLS_OK;
+          rsp.entry  = entry;
+        end
+      end
+      OL_EXTRACT: begin
+        if (LOC_EN) begin
+          rsp.status = OLS_ABSENT;
+          for (int i = 0; i < count; i++) begin
+            if (lists[parent][i].id == entry.id) begin
+              rsp.entry  = lists[parent][i];
+              rsp.status = OLS_OK;
+              lists[parent].delete(i);
+              break;
+            end
+          end
+        end
+      end
+      OL_DEQ_HEAD, OL_DEQ: begin
+        rsp.status = (count == 0) ? OLS_EMPTY : OLS_OK;
+        if (op == OL_DEQ_HEAD && count > 0) begin
+          rsp.entry = lists[parent].pop_front();
+        end
+      end
+      default: ;
+    endcase
+
+    if ((op == OL_DEQ || op == OL_PUSH_DEQ) && rsp.status == OLS_OK) begin
+      smallest = lists[parent][0].key;
+      foreach (lists[parent][i])
+      if (key_lt(lists[parent][i].key, smallest)) smallest = lists[parent][i].key;
+      if (key_le(rsp.key, smallest)) rsp.key = smallest;
+      for (int i = 0; i < lists[parent].size(); i++) begin
+        if (key_le(lists[parent][i].key, rsp.key)) begin
+          rsp.entry = lists[parent][i];
+          lists[parent].delete(i);
+          break;
+        end
+      end
+    end
+
+    count          = lists[parent].size();
+    rsp.head_count = (count < int'(HEAD_N)) ? count : int'(HEAD_N);
+    rsp.head       = rsp.head_count != previous.size();
+    for (int i = 0; i < rsp.head_count; i++) begin
+      rsp.head_entry[i] = lists[parent][i];
+      if (i < previous.size() && previous[i] != lists[parent][i]) rsp.head = 1'b1;
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Requests and responses
+  // --------------------------------------------------------------------------
+  // Latency depends on the parent, so responses of different parents
+  // overtake each other while each parent keeps its order.
+  always_ff @(posedge clk) begin
+    response_t rsp;
+    int        pick;
+    bit        dec_take;
+    bit        mnt_take;
+
+    dec_take = bus.dec_valid && bus.dec_ready;
+    mnt_take = bus.mnt_valid && bus.mnt_ready;
+    now                   <= now + 1;
+    lfsr                  <= {lfsr[14:0], lfsr[15] ^ lfsr[13] ^ lfsr[12] ^ lfsr[10]};
+    bus.rsp_valid         <= 1'b0;
+    bus.head_valid        <= 1'b0;
+    bus.perf_op           <= dec_take || mnt_take;
+    bus.perf_replay       <= 1'b0;
+    bus.perf_bank_stall   <= 1'b0;
+    bus.perf_hazard_stall <= stall && (bus.dec_valid || bus.mnt_valid);
+
+    if (!rst_n) begin
+      for (int p = 0; p < int'(PARENTS); p++) lists[p].delete();
+      pending.delete();
+      walk_count            <= 0;
+      mnt_wait              <= 0;
+      fault_count           <= 0;
+      lfsr                  <= 16'hace1;
+      bus.init_done         <= 1'b0;
+      bus.perf_op           <= 1'b0;
+      bus.perf_hazard_stall <= 1'b0;
+    end else begin
+      if (!bus.init_done) begin
+        walk_count    <= walk_count + 1;
+        bus.init_done <= walk_count + 1 >= WALK;
+      end
+      mnt_wait <= (bus.mnt_valid && !mnt_take) ? mnt_wait + 1 : 0;
+
+      if (dec_take || mnt_take) begin
+        rsp.op     = mnt_take ? bus.mnt_op : bus.dec_op;
+        rsp.parent = mnt_take ? bus.mnt_parent : bus.dec_parent;
+        rsp.tag    = mnt_take ? bus.mnt_tag : bus.dec_tag;
+        rsp.due    = now + 3 + int'(rsp.parent % 5);
+        apply(rsp.op, int'(rsp.parent), mnt_take ? bus.mnt_entry : bus.dec_entry,
+              mnt_take ? bus.mnt_key : bus.dec_key, rsp);
+        pending.push_back(rsp);
+      end
+
+      // oldest due response first
+      pick = -1;
+      for (int i = 0; i < pending.size(); i++) begin
+        if (pending[i].due <= now && (pick < 0 || pending[i].due < pending[pick].due)) pick = i;
+      end
+      if (fault == "order" && pick >= 0 && pending.size() > 1 && now % 97 == 0) pick = 1;
+      if (pick >= 0) begin
+        rsp = pending[pick];
+        pending.delete(pick);
+
+        // one fault, on the first response after 500 that carries the field
+        if (fault_count >= 500 && fault_count < 1000) begin
+          fault_count <= 1000;
+          if (fault == "entry" && rsp.status == OLS_OK) rsp.entry.rank = rsp.entry.rank + 1;
+          else if (fault == "key" && rsp.status == OLS_OK &&
+                   (rsp.op == OL_DEQ || rsp.op == OL_PUSH_DEQ))
+            rsp.key = rsp.key + 1;
+          else if (fault == "head") rsp.head = !rsp.head;
+          else if (fault == "drop") pick = -1;
+          else fault_count <= fault_count;
+        end else if (fault_count < 500) begin
+          fault_count <= fault_count + 1;
+        end
+      end
+
+      if (pick >= 0) begin
+        bus.rsp_valid   <= 1'b1;
+        bus.rsp_op      <= rsp.op;
+        bus.rsp_parent  <= rsp.parent;
+        bus.rsp_tag     <= rsp.tag;
+        bus.rsp_status  <= rsp.status;
+        bus.rsp_entry   <= rsp.entry;
+        bus.rsp_key     <= rsp.key;
+        bus.head_valid  <= rsp.head;
+        bus.head_parent <= rsp.parent;
+        bus.head_count  <= HEAD_CNT_W'(rsp.head_count);
+        for (int i = 0; i < int'(HEAD_N); i++) bus.head_entry[i] <= rsp.head_entry[i];
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,70 @@
+/* ============================================================================
+ * olist_model.h : sorted-list reference model of nmt_olist
+ * ============================================================================
+ */
+#ifndef OLIST_MODEL_H
+#define OLIST_MODEL_H
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* ----------------------------------------------------------------------------
+ * Codes, as in nmt_pkg
+ * ----------------------------------------------------------------------------
+ */
+enum olm_op {
+  OLM_PUSH = 0,
+  OLM_DEQ = 1,
+  OLM_PUSH_DEQ = 2,
+  OLM_EXTRACT = 3,
+  OLM_DEQ_HEAD = 4
+};
+
+enum olm_status {
+  OLM_OK = 0,
+  OLM_EMPTY = 1,
+  OLM_ABSENT = 2,
+  OLM_FULL = 3,
+  OLM_BADOP = 4
+};
+
+/* Response fields that the specification defines for a given result */
+#define OLM_DEFINED_ENTRY 1
+#define OLM_DEFINED_KEY   2
+
+#define OLM_KEY_BITS 24
+#define OLM_KEY_MASK 0xffffff
+#define OLM_KEY_HALF 0x800000
+#define OLM_IDS      65536
+
+/* ----------------------------------------------------------------------------
+ * Model calls
+ * ----------------------------------------------------------------------------
+ */
+int olm_create(int parents, int max_children, int head_n, int loc_en);
+void olm_reset(void);
+
+/* Applies one accepted request. Returns 0, or a non-zero code when the
+ * request breaks a precondition of the specification (olm_error tells which). */
+int olm_apply(int op, int parent, int id, int rank, int key, int req_key,
+              int *status, int *out_id, int *out_rank, int *out_key,
+              int *out_req_key, int *defined, int *head_changed,
+              int *head_count);
+
+int olm_head(int parent, int index, int *id, int *rank, int *key);
+int olm_count(int parent);
+int olm_total(void);
+int olm_find(int id);
+int olm_spread(int parent, int ref);
+const char *olm_error(void);
+
+/* Wrap-safe compares on 24-bit keys */
+int olm_key_le(int a, int b);
+int olm_key_lt(int a, int b);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

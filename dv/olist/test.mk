@@ -1,0 +1,111 @@
+# ============================================================================
+# test.mk : ordered-list engine unit tests
+# ============================================================================
+OLIST_DV    := dv/olist
+OLIST_BUILD := $(BUILD)/olist
+OLIST_FLIST := rtl/olist/olist.f
+OLIST_RTL   := $(wildcard rtl/olist/*.sv rtl/olist/*.svh rtl/olist/*.f rtl/chk/*.sv \
+                 rtl/common/*.sv rtl/if/*.sv)
+
+# Bound checkers of the wrappers and of the list units
+OLIST_CHK   := $(filter rtl/chk/%,$(shell cat rtl/common/common.f 2>/dev/null)) \
+               $(wildcard rtl/chk/nmt_olist*_chk.sv rtl/chk/nmt_pool*_chk.sv)
+OLIST_TB    := $(OLIST_DV)/nmt_olist_tb.sv $(OLIST_DV)/nmt_olist_tb_tests.svh \
+               $(OLIST_DV)/olist_model.c $(OLIST_DV)/olist_model.h \
+               rtl/nmt_pkg.sv rtl/if/nmt_olist_if.sv
+
+# ----------------------------------------------------------------------------
+# Builds
+# ----------------------------------------------------------------------------
+# reduced  flow list of the reduced build
+# release  release list of the reduced build
+OLIST_PARAMS_reduced := -GPARENTS=64 -GPOOL_SIZE=192 -GLOC_EN=1 -GLOC_DEPTH=4096 -GHEAD_N=1
+OLIST_PARAMS_release := -GPARENTS=5 -GPOOL_SIZE=135 -GLOC_EN=0 -GLOC_DEPTH=4096 -GHEAD_N=4
+
+# The engine's wide rows give very large generated functions, which take
+# several times longer to compile at -O2 than at -O1 for little run time.
+OLIST_VFLAGS := --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
+                --top-module nmt_olist_tb +incdir+$(OLIST_DV) \
+                -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1" -CFLAGS -O1 --build-jobs 2
+
+$(OLIST_BUILD)/%/Vnmt_olist_tb: $(OLIST_TB) $(OLIST_RTL)
+	@test -f $(OLIST_FLIST) || { echo "missing $(OLIST_FLIST)"; exit 1; }
+	@mkdir -p $(@D)
+	$(VERILATOR) $(OLIST_VFLAGS) $(OLIST_PARAMS_$*) --Mdir $(@D) \
+	  -f $(OLIST_FLIST) $(OLIST_CHK) $(OLIST_DV)/nmt_olist_tb.sv \
+	  $(CURDIR)/$(OLIST_DV)/olist_model.c \
+	  >$(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
+
+# Testbench mock, used only to check the testbench without the engine
+$(OLIST_BUILD)/mock_%/Vnmt_olist_tb: $(OLIST_TB) $(OLIST_DV)/nmt_olist_mock.sv
+	@mkdir -p $(@D)
+	$(VERILATOR) $(OLIST_VFLAGS) $(OLIST_PARAMS_$*) --Mdir $(@D) +define+NMT_OLIST_MOCK \
+	  rtl/nmt_pkg.sv rtl/if/nmt_olist_if.sv $(OLIST_DV)/nmt_olist_mock.sv \
+	  $(OLIST_DV)/nmt_olist_tb.sv $(CURDIR)/$(OLIST_DV)/olist_model.c \
+	  >$(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
+
+# ----------------------------------------------------------------------------
+# Tests
+# ----------------------------------------------------------------------------
+# name : build : scenario : seed name : plusargs
+OLIST_TESTS := \
+  mixed-few:reduced:mixed:mixed-few-amber:+ops=20000+parents=2 \
+  mixed-many:reduced:mixed:mixed-many-birch:+ops=30000+parents=64 \
+  split:reduced:split:split-cedar: \
+  wrap:reduced:wrap:wrap-dune:+ops=20000+parents=8 \
+  equal:reduced:equal:equal-elm: \
+  full:reduced:full:full-fir: \
+  clamp:reduced:clamp:clamp-gorse: \
+  race:reduced:race:race-heath: \
+  reset:reduced:reset:reset-iris:+ops=20000 \
+  release:release:release:release-juniper:+ops=20000
+
+olist_word = $(word $(2),$(subst :, ,$(1)))
+
+OLIST_TARGETS := $(foreach t,$(OLIST_TESTS),test-olist-$(call olist_word,$(t),1))
+TESTS += $(OLIST_TARGETS)
+.PHONY: $(OLIST_TARGETS) rate-olist tbcheck-olist
+
+define OLIST_TEST_RULE
+test-olist-$(call olist_word,$(1),1): $(OLIST_BUILD)/$(call olist_word,$(1),2)/Vnmt_olist_tb
+	@mkdir -p $(OLIST_BUILD)/run
+	$$< +scenario=$(call olist_word,$(1),3) +seed=$(call olist_word,$(1),4) \
+	  $(subst +, +,$(call olist_word,$(1),5)) >$(2) 2>&1 || { tail -n 30 $(2); exit 1; }
+	@tail -n 5 $(2)
+	@grep -q "seed .*: PASS" $(2)
+endef
+
+olist_log = $(OLIST_BUILD)/run/$(call olist_word,$(1),1).log
+
+$(foreach t,$(OLIST_TESTS),$(eval $(call OLIST_TEST_RULE,$(t),$(call olist_log,$(t)))))
+
+# Request rate, one parent and many parents. Prints figures and fails only
+# on a mismatch.
+rate-olist: $(OLIST_BUILD)/reduced/Vnmt_olist_tb
+	@mkdir -p $(OLIST_BUILD)/run
+	$< +scenario=rate +seed=rate-kale +ops=8000 >$(OLIST_BUILD)/run/rate.log 2>&1 \
+	  || { tail -n 30 $(OLIST_BUILD)/run/rate.log; exit 1; }
+	@grep '^RATE' $(OLIST_BUILD)/run/rate.log
+	@grep -q "seed .*: PASS" $(OLIST_BUILD)/run/rate.log
+
+# Runs every scenario on the testbench mock, then checks that injected mock
+# faults make the testbench fail.
+OLIST_FAULTS := entry key head order ready share drop
+
+tbcheck-olist: $(foreach b,reduced release,$(OLIST_BUILD)/mock_$(b)/Vnmt_olist_tb)
+	@mkdir -p $(OLIST_BUILD)/tbcheck
+	@for t in $(OLIST_TESTS) rate:reduced:rate:rate-kale:+ops=8000; do \
+	  set -- $${t//:/ }; args=$${5:-}; \
+	  $(OLIST_BUILD)/mock_$$2/Vnmt_olist_tb +scenario=$$3 +seed=$$4 $${args//+/ +} \
+	    >$(OLIST_BUILD)/tbcheck/$$1.log 2>&1 \
+	    || { echo "mock $$1: FAIL"; tail -n 20 $(OLIST_BUILD)/tbcheck/$$1.log; exit 1; }; \
+	  echo "mock $$1: $$(grep -h 'requests,' $(OLIST_BUILD)/tbcheck/$$1.log)"; \
+	done
+	@for f in $(OLIST_FAULTS); do \
+	  if $(OLIST_BUILD)/mock_reduced/Vnmt_olist_tb +scenario=mixed +seed=fault-$$f +ops=8000 \
+	      +parents=2 +mock_fault=$$f >$(OLIST_BUILD)/tbcheck/fault_$$f.log 2>&1; then \
+	    echo "mock fault $$f: not detected"; exit 1; \
+	  else \
+	    echo "mock fault $$f: detected, $$(grep -m1 ERROR $(OLIST_BUILD)/tbcheck/fault_$$f.log)"; \
+	  fi; \
+	done
