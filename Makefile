@@ -31,7 +31,7 @@ include $(sort $(wildcard rtl/*/lint.mk dv/*/test.mk syn/*.mk))
 LINT_STAMPS := $(foreach b,$(RTL_BUILDS),$(BUILD)/lint/top_$(b).ok) \
                $(foreach u,$(LINT_UNITS),$(BUILD)/lint/unit_$(word 1,$(subst :, ,$(u))).ok)
 
-lint: tools $(LINT_STAMPS) docs
+lint: tools $(LINT_STAMPS) docs format-check
 
 # Every document must parse without warnings
 DOC_CHECK := import docutils.core, docutils.utils, sys; \

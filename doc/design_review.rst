@@ -15,8 +15,9 @@ specification was written from it. Every fix is now part of the
 Normanton-TM Block Specification.
 
 The following table lists each fault, its severity, its fix and the test that
-covers it, as named in the Normanton-TM Test Plan. No test has been run yet,
-because the main path is not built.
+covers it, as named in the Normanton-TM Test Plan. The unit tests named
+here have run. The top-level tests have not, because the main path is not
+built.
 
 .. list-table::
    :header-rows: 1
@@ -35,7 +36,7 @@ because the main path is not built.
      - An entry carried by a PUSH_DEQ stays visible to every decision until
        its insert has written back, an earlier decision that takes it cancels
        the later push, and a list candidate is removed only at write-back.
-     - test-top-pending-race, test-olist-race. Not yet run.
+     - test-olist-race passes. test-top-pending-race not yet run.
    * - R2
      - A one-flow tenant's flow is granted and its refill runs on an empty
        list. A second flow's first event arrives during the refill and is
@@ -64,7 +65,7 @@ because the main path is not built.
        bits and cut to 24-bit keys only inside lists. A return from idle or
        from the release list is a new backlog, and a release time already due
        bypasses the list (specification sections 6.1, 6.3 and 6.7).
-     - test-top-tag-wrap, test-olist-wrap. Not yet run.
+     - test-olist-wrap passes. test-top-tag-wrap not yet run.
    * - R5
      - 1,024 equal-weight flows share one rank over 16 sublists. EXTRACT of
        one of them must search up to 16 rows, or reports it absent and
@@ -72,7 +73,7 @@ because the main path is not built.
      - Serious
      - A location table holds each listed entry's sublist, written on push,
        split and borrow, so EXTRACT reads one row.
-     - test-top-equal-ranks, test-olist-equal. Not yet run.
+     - test-olist-equal passes. test-top-equal-ranks not yet run.
    * - R6
      - The grant FIFO is empty, the queue manager answers in the next cycle,
        and a stalled refill delays the in-service mark. The post-grant event
@@ -99,7 +100,8 @@ because the main path is not built.
      - The list engine accepts one operation per cycle and decisions may
        start one per cycle, so spare cycles recover replays and stalls. Counts
        and next minimum keys are forwarded from the row stage.
-     - rate-top, rate-olist, with replay and stall counts. Not yet run.
+     - rate-olist runs and misses the rate (known issues). rate-top not yet
+       run.
    * - R9
      - The flow state needs 3 reads and 4 writes per slot against 2 and 2 of a
        1R1W RAM. Replication adds no write port, and banking fails when
@@ -107,8 +109,8 @@ because the main path is not built.
      - Serious
      - Flow state and location sit in a multi-write memory built from 1R1W
        RAMs, with tenant and head length split off and replicated.
-     - rate-top on the full build, RAM port-use assertion in every test. Not
-       yet run.
+     - The RAM port-use assertion runs in every test, and test-flowtab-full
+       passes with it at the full size. rate-top not yet run.
    * - R10
      - A tenant's flow a is granted and the refill returns b. a comes back with
        S = 6,000 and is parked. b is granted with V_t = 3,000. The refill
@@ -118,7 +120,7 @@ because the main path is not built.
      - DEQ and PUSH_DEQ clamp the key inside the engine over the list and the
        pushed entry and return the clamped key, so a DEQ on a non-empty parent
        always returns an entry (specification section 6.3).
-     - test-top-clamp-park, test-olist-clamp. Not yet run.
+     - test-olist-clamp passes. test-top-clamp-park not yet run.
    * - R11
      - 1,024 equal flows at the largest legal w^-1 (455). V_t advancing by raw
        bytes outruns every start tag by 853,500 a round, a late flow waits
@@ -189,7 +191,8 @@ because the main path is not built.
      - Moderate
      - No change of behaviour. The case is stated as part of the rate target
        (specification section 6.12) and measured as its own variant.
-     - rate-top-mixed. Not yet run.
+     - rate-olist (one parent) runs and misses the rate (known issues).
+       rate-top-mixed not yet run.
    * - R18
      - A tenant has two flows of equal w^-1, so sigma_t is half of w^-1, and
        only one of them is backlogged. The flow becomes the committed head of
@@ -233,5 +236,6 @@ because the main path is not built.
        units, modulo the tag width, and otherwise S = V_p. The same rule
        limits the lead kept by a rebase (specification sections 6.3 and
        6.11).
-     - test-vtime-wrap, test-top-tag-wrap. Not yet run.
+     - test-vtime-random-1 and test-vtime-random-2 pass with tags across
+       the wrap. test-top-tag-wrap not yet run.
 

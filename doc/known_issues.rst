@@ -43,3 +43,31 @@ runs in make test and is reported there without failing the run.
        top, so the top reports the walk finished in the first cycle after
        reset. The rule that commands queued during the walk start only after
        it is therefore not exercised.
+   * - List engine rate on one parent
+     - Missed. Requests on a parent with an operation in flight wait for its
+       write-back, so back-to-back requests on one parent are accepted at
+       0.045 per cycle and requests spread over 64 parents at 0.39 per cycle
+       (rate-olist), against one per cycle in the engine specification and
+       one decision per slot in the block specification. Descriptor and
+       sublist forwarding with speculative choice and replay are not built,
+       so perf_replay stays zero.
+   * - List engine timing
+     - Not yet measured. The edit stage (a 64-way row mux and shift), the
+       plan stage (32-way slot muxes) and the 1,024-way parent interlock
+       lookup may not fit one 425 MHz cycle.
+   * - List engine build time
+     - The unit testbench of the engine is compiled at -O1, because its wide
+       rows give generated functions that take several times longer to
+       compile at -O2.
+   * - Location table after reset
+     - The location table of the engine is not cleared by the
+       initialization walk. A stale location still gives ABSENT after the
+       row check, but in a four-state or gate-level simulation an EXTRACT of
+       an id not pushed since reset reads an unknown location.
+   * - Release group buffers
+     - Not built. Head reports cover the first entries of the chain as the
+       engine specification defines them, but the release unit that keeps
+       the group buffers and the group-head selector does not exist yet.
+   * - Class-key lag storage
+     - nmt_vtime keeps D_V + 1 class virtual times of 64 bits per class in
+       flops (about 8,700 flops at D_V = 16).
