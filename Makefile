@@ -23,7 +23,7 @@ tools:
 	  command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; \
 	done
 
-include $(sort $(wildcard rtl/*/lint.mk dv/*/test.mk syn/*.mk))
+include $(sort $(wildcard rtl/*/lint.mk dv/*/test.mk syn/syn.mk))
 
 # ----------------------------------------------------------------------------
 # Lint

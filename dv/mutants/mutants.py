@@ -420,16 +420,11 @@ def run(args):
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         verdicts = list(pool.map(lambda row: run_mutant(build, row, args.timeout), rows))
 
-    # A survivor listed for eqy counts as equivalent only when its proof
-    # succeeds. The proofs take many minutes each, so only --prove runs them
-    # (make mutants-equiv), and a plain run reports the listed survivors as
-    # proved by that target.
+    # A survivor listed for eqy counts only when its proof succeeds.
     equivalent = read_equivalent()
     for index, row in enumerate(rows):
         if verdicts[index] == "survived" and row["id"] in equivalent:
-            if not args.prove:
-                verdicts[index] = "equivalent"
-            elif prove_equivalent(build, row, equivalent[row["id"]], args.timeout):
+            if prove_equivalent(build, row, equivalent[row["id"]], args.timeout):
                 verdicts[index] = "equivalent"
 
     failures = 0
@@ -442,7 +437,7 @@ def run(args):
                 else:
                     failures += 1
             elif verdict == "equivalent":
-                note = "eqy (make mutants-equiv): " + equivalent[row["id"]][3]
+                note = "proved by eqy: " + equivalent[row["id"]][3]
             elif verdict in ("gone", "no build"):
                 note = "remove this row from the table"
             line = "%-5s %-9s %-12s %s:%s  %s" % (row["id"], verdict, row["test"], row["file"],
@@ -472,8 +467,6 @@ def main():
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     run_parser.add_argument("--timeout", type=int, default=900, help="seconds per test")
     run_parser.add_argument("--only", nargs="*", help="mutant ids to run")
-    run_parser.add_argument("--prove", action="store_true",
-                            help="run the eqy proofs of the listed equivalent survivors")
     run_parser.set_defaults(handler=run)
 
     args = parser.parse_args()

@@ -1,0 +1,223 @@
+==================================
+Normanton-TM Synthesis and Timing
+==================================
+
+1. Flow
+=======
+
+Every build runs through the stock OpenROAD flow in ``$FLOW_HOME`` on the
+ASAP7 PDK, with RVT cells and one clock, ``clk``, at 425 MHz (2,353 ps). One
+flow configuration (``syn/config.mk``) and one constraint file
+(``syn/constraints.sdc``) serve the top level and the unit builds. The make
+targets are listed in the following table.
+
+================== ============== ======================== ===================
+Target             Top            Sources and parameters   Flow stages
+================== ============== ======================== ===================
+synth              nmt_top        ``rtl/nmt_full.f``       synthesis
+pnr                nmt_top        ``rtl/nmt_reduced.f``    synthesis to finish
+synth-unit-olist   nmt_olist_flat ``rtl/olist/olist.f``    synthesis
+                                  with PARENTS=64,
+                                  POOL_SIZE=192 and
+                                  LOC_DEPTH=4096
+synth-unit-csr     nmt_csr        ``rtl/csr/csr.f``        synthesis
+pnr-unit-olist     nmt_olist_flat as synth-unit-olist      synthesis to finish
+pnr-unit-csr       nmt_csr        as synth-unit-csr        synthesis to finish
+================== ============== ======================== ===================
+
+The flow is called once per target, with the top, the file list and the
+parameters on the command line. ``syn/config.mk`` expands the file list
+(nested ``-f`` lists, ``+incdir+`` and ``+define+``) into the flow's source,
+include and define settings. After the flow, ``syn/report.tcl`` loads the
+result and writes ``summary_synth.txt`` or ``summary_final.txt`` into the
+build folder, and the target prints it. Every output is written under
+``build/syn/<build>/``. The flow reruns a step only when its inputs are newer
+than its results, so a build folder must be removed after a change to the
+configuration. The layout targets use at most four threads (``SYN_CORES``).
+
+A synthesis target prints its figures and succeeds whatever the slack, because
+it is a measurement. A layout target fails unless every net is routed, the
+router reports no DRC violation, and setup and hold slack are not negative at
+both corners.
+
+2. Settings
+===========
+
+The flow settings that differ from the platform defaults are listed in the
+following table.
+
+====================== ================================ ======================================
+Setting                Value                            Reason
+====================== ================================ ======================================
+SYNTH_HDL_FRONTEND     slang                            The RTL uses packages and interfaces.
+SYNTH_ARGS             ``-noabc``                       Cells are mapped by the flow's own ABC
+                                                        step, which is given the clock period.
+SYNTH_SLANG_ARGS       ``--allow-toplevel-iface-ports`` Unit tops such as nmt_csr have
+                       ``--no-implicit-memories``       interface ports. The unpacked arrays
+                                                        outside the RAM wrapper are pipeline
+                                                        registers and would fail the flow's
+                                                        memory size check.
+VERILOG_DEFINES        ``NMT_ASAP7_MACROS`` and the     nmt_ram_1r1w maps arrays over 4,096
+                       defines of the file list         bits to the register-file macros.
+ADDITIONAL_LEFS, LIBS  fakeregfile_128x64, 64x64 and    The macros that nmt_ram_1r1w uses.
+                       32x46
+ADDER_MAP_FILE         empty                            Adders are not mapped to the
+                                                        platform's full-adder cells.
+CORNER, CORNERS        WC, then WC and BC               Slow corner for synthesis, both
+                                                        corners for repair and sign-off.
+CORE_UTILIZATION       40 %                             Leaves room for hold buffers and for
+                                                        the routing of wide buses.
+MACRO_PLACE_HALO       2 um by 2 um
+GDS_ALLOW_EMPTY        ``fake.*``                       The macros have no layout view.
+====================== ================================ ======================================
+
+Each macro ships one Liberty view, characterized at 0.7 V and 25 C, and the
+same view is used at both corners. Timing at a macro pin is therefore only as
+good as that view.
+
+3. Constraints
+==============
+
+3.1 Clock and ports
+-------------------
+
+The port budget assumes that every neighbour of the block registers its side
+of each port. The constraints on every port other than ``clk`` are listed in
+the following table.
+
+======================= ========= ==========================================
+Constraint              Value     Meaning
+======================= ========= ==========================================
+Clock period            2,353 ps  425 MHz
+Input delay, maximum    706 ps    30 % of the period is spent outside
+Input delay, minimum    20 ps     Fastest clock to output of a neighbour
+Output delay, maximum   706 ps    30 % of the period is spent outside
+Output delay, minimum   -20 ps    Hold time of the receiving flop
+Input drive             BUFx2     Every data input, ``rst_n`` included
+Output load             2 fF      Every output
+======================= ========= ==========================================
+
+3.2 Exceptions
+--------------
+
+The only timing exception is listed in the following table.
+
+======================== ======================== ==========================================
+Exception                Where                    Reason
+======================== ======================== ==========================================
+False path from ``xoff`` ``syn/constraints.sdc``  The pause inputs are asynchronous and are
+                                                  captured only by the nmt_sync wrapper.
+======================== ======================== ==========================================
+
+4. Results
+==========
+
+4.1 Synthesis
+-------------
+
+Synthesis leaves the drivers of high-fanout nets, among them the reset and
+the enables of the RAM macros, at minimum size. Before a synthesis report is
+made, these nets are repaired by ``repair_design`` without placement, as the
+flow does after global placement, because a 64-pin macro enable would
+otherwise show about 2 ns of delay. The repair exists only in the report
+session, so the cell counts are those of the synthesized netlist. Timing is
+taken at the slow corner with ideal clocks and no wire load. The figures are
+given in the following table.
+
+================ ========= ========== ====== ============ ============ ==========
+Target           Cells     Flip-flops Macros Cell area    Macro area   Worst
+                                             (um2)        (um2)        setup
+                                                                       slack (ps)
+================ ========= ========== ====== ============ ============ ==========
+synth            14,682    2,363      0      1,977.2      0            710.0
+synth-unit-csr   33,813    4,745      0      4,544.4      0            714.0
+synth-unit-olist 770,304   122,964    320    102,990.6    76,403.7     121.1
+================ ========= ========== ====== ============ ============ ==========
+
+No path has negative slack in these builds. The top level holds the register
+file and the root only. It is smaller than the nmt_csr unit build because the
+register outputs that no unit reads yet are removed. In nmt_csr the worst
+paths run from ``rst_n`` to the reset-gated ready and valid outputs. The worst
+path between registers is in the multipliers of nmt_csr_sigma_check, with 28
+cells and 944.8 ps of slack.
+
+The worst paths of nmt_olist_flat are listed in the following table. Logic
+depth counts every cell between the launching and the capturing register,
+buffers included. The ten worst paths run from request ports to the ready
+and performance outputs without a register, so they use both port budgets.
+The worst path between registers reaches a read address of the sublist RAM
+with 787.5 ps of slack.
+
+====== ===== ===================== =====================================
+Slack  Depth Start                 End
+(ps)
+====== ===== ===================== =====================================
+121.1  20    mnt_parent[2]         mnt_ready
+187.8  18    dec_parent[1]         dec_ready
+202.7  18    dec_parent[1]         perf_op
+209.7  18    dec_parent[1]         perf_hazard_stall
+593.1  8     rst_n                 init_done
+633.0  8     rst_n                 head_valid
+678.1  23    dec_parent[1]         u_arbiter.busy_q[12] (D)
+678.1  23    dec_parent[1]         u_arbiter.busy_q[4] (D)
+678.1  23    dec_parent[1]         u_arbiter.busy_q[8] (D)
+678.3  23    dec_parent[1]         u_arbiter.busy_q[0] (D)
+====== ===== ===================== =====================================
+
+The flip-flops of nmt_olist_flat sit mostly in pipeline copies of whole rows.
+The largest groups are given in the following table.
+
+================================== ========== =============================
+Register                           Flip-flops Content
+================================== ========== =============================
+desc_q                             38,627     Descriptor row per stage
+cmp_rows_q, enc_rows_q             24,576     Sublist rows at compare and
+                                              encode
+u_rows.read_hold_q, land_hold_q    24,576     Sublist rows held at read
+                                              and landing
+write_row_q, edit_rows_q,          17,408     Sublist rows at edit and
+edit_left, edit_right                         write
+================================== ========== =============================
+
+4.2 Layout
+----------
+
+The layout of the reduced build (make pnr) holds the register file and the
+root, as the other units are not yet in nmt_top. The die is 74.2 um square at
+40 % utilization. Every net is routed and the router reports no DRC violation.
+Timing is taken on the routed design with extracted parasitics and
+propagated clocks, and the results are given in the following table.
+
+====== ====== ============ ============ =================
+Corner Check  Worst slack  Total neg.   Failing endpoints
+              (ps)         slack (ps)
+====== ====== ============ ============ =================
+WC     setup  532.7        0            0
+WC     hold   79.6         0            0
+BC     setup  750.5        0            0
+BC     hold   32.8         0            0
+====== ====== ============ ============ =================
+
+The routed design contains 14,533 standard cells (2,039.6 um2), among them
+2,363 flip-flops, and 23,069 fill and tap cells. The worst setup path runs
+from ``rst_n`` to ``s_axil_arready`` through 9 cells, because the ready and
+valid outputs are gated by the reset. The flow took 26 minutes on three
+threads.
+
+5. Not run
+==========
+
+The following builds and checks were not run, and their figures are missing
+from this document.
+
+=========================== ================================================
+Item                        Reason
+=========================== ================================================
+pnr-unit-olist              The reduced flow-list instance has about 770,000
+                            cells. The flow routes about 30,000 cells an hour
+                            and needs 18 GB for 60,000, so the run does not
+                            fit the build machines.
+pnr-unit-csr                The register file is laid out inside make pnr.
+Gate-level test of the      Not yet written.
+routed netlist
+=========================== ================================================

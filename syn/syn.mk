@@ -1,0 +1,76 @@
+# ============================================================================
+# syn.mk : synthesis, layout and timing targets
+# ============================================================================
+SYN_BUILD  := $(BUILD)/syn
+SYN_CORES  ?= 4
+SYN_CONFIG := $(CURDIR)/syn/config.mk
+
+# Unit builds, each as name:top:file-list:parameters
+SYN_UNITS := olist:nmt_olist_flat:rtl/olist/olist.f:PARENTS=64:POOL_SIZE=192:LOC_DEPTH=4096
+SYN_UNITS += csr:nmt_csr:rtl/csr/csr.f
+SYN_UNITS += vtime:nmt_vtime:rtl/vtime/vtime.f:NUM_TENANTS=64
+SYN_UNITS += shaper:nmt_shaper:rtl/shaper/shaper.f:NUM_TENANTS=64
+
+.PHONY: synth pnr syn-tools
+
+syn-tools:
+	@test -n "$${FLOW_HOME:-}" || { echo "FLOW_HOME is not set"; exit 1; }
+	@test -f "$${FLOW_HOME}/Makefile" || { echo "no OpenROAD flow in $${FLOW_HOME}"; exit 1; }
+
+# ----------------------------------------------------------------------------
+# Flow call
+# ----------------------------------------------------------------------------
+# $(call syn_flow,build,top,file-list,parameters,flow targets and variables)
+# Parameters are space separated NAME VALUE pairs. Every build has its own
+# work folder, so the flow's file dates decide what is rerun.
+define syn_flow
+	@mkdir -p $(SYN_BUILD)/$(1)
+	$(MAKE) --no-print-directory -C $(SYN_BUILD)/$(1) -f $${FLOW_HOME}/Makefile \
+	  DESIGN_CONFIG=$(SYN_CONFIG) \
+	  WORK_HOME=$(abspath $(SYN_BUILD)/$(1)) \
+	  NUM_CORES=$(SYN_CORES) \
+	  NMT_ROOT=$(CURDIR) \
+	  NMT_TOP=$(2) \
+	  NMT_FLIST=$(3) \
+	  NMT_PARAMS='$(4)' \
+	  $(5)
+endef
+
+# $(call syn_report,build,top,file-list,parameters,stage)
+syn_report_args = run RUN_SCRIPT=$(CURDIR)/syn/report.tcl RUN_LOG_NAME_STEM=nmt_report_$(2) \
+                  NMT_STAGE=$(2) NMT_SUMMARY=$(abspath $(SYN_BUILD)/$(1))/summary_$(2).txt
+
+define syn_report
+	$(call syn_flow,$(1),$(2),$(3),$(4),$(call syn_report_args,$(1),$(5))) > /dev/null \
+	  || { cat $(SYN_BUILD)/$(1)/summary_$(5).txt 2> /dev/null; exit 1; }
+	@cat $(SYN_BUILD)/$(1)/summary_$(5).txt
+endef
+
+# ----------------------------------------------------------------------------
+# Top level
+# ----------------------------------------------------------------------------
+synth: syn-tools
+	$(call syn_flow,top_full,nmt_top,rtl/nmt_full.f,,synth)
+	$(call syn_report,top_full,nmt_top,rtl/nmt_full.f,,synth)
+
+pnr: syn-tools
+	$(call syn_flow,layout_reduced,nmt_top,rtl/nmt_reduced.f,,finish)
+	$(call syn_report,layout_reduced,nmt_top,rtl/nmt_reduced.f,,final)
+
+# ----------------------------------------------------------------------------
+# Units
+# ----------------------------------------------------------------------------
+syn_unit_field  = $(word $(2),$(subst :, ,$(filter $(1):%,$(SYN_UNITS))))
+syn_unit_params = $(subst =, ,$(wordlist 4,99,$(subst :, ,$(filter $(1):%,$(SYN_UNITS)))))
+
+SYN_UNIT_NAMES := $(foreach unit,$(SYN_UNITS),$(word 1,$(subst :, ,$(unit))))
+
+.PHONY: $(addprefix synth-unit-,$(SYN_UNIT_NAMES)) $(addprefix pnr-unit-,$(SYN_UNIT_NAMES))
+
+$(addprefix synth-unit-,$(SYN_UNIT_NAMES)): synth-unit-%: syn-tools
+	$(call syn_flow,unit_$*,$(call syn_unit_field,$*,2),$(call syn_unit_field,$*,3),$(call syn_unit_params,$*),synth)
+	$(call syn_report,unit_$*,$(call syn_unit_field,$*,2),$(call syn_unit_field,$*,3),$(call syn_unit_params,$*),synth)
+
+$(addprefix pnr-unit-,$(SYN_UNIT_NAMES)): pnr-unit-%: syn-tools
+	$(call syn_flow,layout_$*,$(call syn_unit_field,$*,2),$(call syn_unit_field,$*,3),$(call syn_unit_params,$*),finish)
+	$(call syn_report,layout_$*,$(call syn_unit_field,$*,2),$(call syn_unit_field,$*,3),$(call syn_unit_params,$*),final)
