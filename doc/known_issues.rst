@@ -71,3 +71,24 @@ runs in make test and is reported there without failing the run.
    * - Class-key lag storage
      - nmt_vtime keeps D_V + 1 class virtual times of 64 bits per class in
        flops (about 8,700 flops at D_V = 16).
+   * - List engine size
+     - The reduced flow-list instance synthesizes to 770,304 cells with
+       122,964 flip-flops (synth-unit-olist), mostly pipeline copies of whole
+       descriptor and sublist rows. With three instances the reduced build
+       would pass a million cells, so pnr-unit-olist is not run and make pnr
+       cannot yet hold the engine.
+   * - List engine ready outputs
+     - dec_ready, mnt_ready and the performance outputs are combinational
+       from the request parent through about 20 cells (synth-unit-olist).
+       They meet timing in the unit build but will add to the requester's
+       path at the top.
+   * - Gate-level test
+     - Not written. The routed netlist of make pnr has not been simulated
+       from unknown state in Icarus.
+   * - Formal and coverage
+     - Not yet in the flow. The list invariants are checked by concurrent
+       assertions in simulation only, and no SymbiYosys proof or coverage
+       target exists.
+   * - Mutant m011 and m017
+     - Waived as equivalent, with reasons in dv/mutants/waivers.tsv. m021 is
+       proved equivalent by eqy in every make mutants run.

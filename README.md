@@ -48,10 +48,27 @@ every feature not yet built, every failing test and every missed target.
 
 ## Measured results
 
-The results below were measured by the make target named in each row.
+The results below were measured by the make target named in each row. The
+rate targets of the specification are one request per cycle for the list
+engine and one grant per slot for the block; the block figure cannot be
+measured until the main path is built.
 
 | Figure | Target | Result |
 |---|---|---|
+| List-engine requests per cycle, one parent | `make rate-olist` | 0.045 (8,000 in 176,843 cycles; 0 replays, 841 bank stalls, 168,842 hazard stalls), target missed |
+| List-engine requests per cycle, 64 parents | `make rate-olist` | 0.390 (8,000 in 20,524 cycles; 0 replays, 64 bank stalls, 14,885 hazard stalls), target missed |
+| Full top (register file, root), slow corner after synthesis | `make synth` | 14,682 cells, worst setup slack +710.0 ps at 425 MHz |
+| Register file, slow corner after synthesis | `make synth-unit-csr` | 33,813 cells, +714.0 ps |
+| Reduced flow-list engine, slow corner after synthesis | `make synth-unit-olist` | 770,304 cells, 320 macros, +121.1 ps |
+| Tag unit (64 tenants), slow corner after synthesis | `make synth-unit-vtime` | 65,191 cells, +668 ps |
+| Shaper unit (64 tenants), slow corner after synthesis | `make synth-unit-shaper` | 53,412 cells, +837 ps |
+| Reduced build layout (register file and root) | `make pnr` | 14,533 cells, all nets routed, 0 DRC, setup +532.7 / +750.5 ps and hold +79.6 / +32.8 ps at the slow / fast corner |
+| Planted faults | `make mutants` | 30 rows: 27 killed, 1 proved equivalent by eqy, 2 waived as equivalent |
+
+`make pnr` lays out the whole reduced build (4,096 flows, 64 tenants) from
+one configuration and constraint file. It holds only the units that are in
+the top so far; the list engine is too large to lay out yet (see the known
+issues).
 
 ## Build and test
 
