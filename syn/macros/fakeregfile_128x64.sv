@@ -13,39 +13,19 @@ module fakeregfile_128x64 (
     input  logic [63:0] wmask_in
 );
 
-  localparam int unsigned WORDS = 128;
-  localparam int unsigned BITS = 64;
-
-  logic [BITS-1:0] mem[WORDS];
-
-  // Write, one bit per set mask bit
-  always_ff @(posedge wclk) begin
-    if (wen_in) begin
-      mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
-    end
-  end
-
-  // Read
-  // The Liberty file leaves a read that meets a write to the same address
-  // undefined. The model returns the old word, as the RAM wrapper promises,
-  // and holds its output while ren_in is low.
-  always_ff @(posedge rclk) begin
-    if (ren_in) begin
-      rdata_out <= mem[raddr_in];
-    end
-  end
-
-`ifdef VERILATOR
-  initial begin
-    logic [BITS-1:0] fill;
-    for (int unsigned word = 0; word < WORDS; word++) begin
-      fill = '0;
-      for (int unsigned part = 0; part < (BITS + 31) / 32; part++) begin
-        fill = BITS'({fill, $urandom});
-      end
-      mem[word] = fill;
-    end
-  end
-`endif
+  nmt_regfile_model #(
+      .WORDS(128),
+      .BITS (64)
+  ) u_model (
+      .rclk     (rclk),
+      .ren_in   (ren_in),
+      .raddr_in (raddr_in),
+      .rdata_out(rdata_out),
+      .wclk     (wclk),
+      .wen_in   (wen_in),
+      .waddr_in (waddr_in),
+      .wdata_in (wdata_in),
+      .wmask_in (wmask_in)
+  );
 
 endmodule
