@@ -169,6 +169,7 @@ module nmt_top
     csr_bus.error_event                    = '0;
     csr_bus.error_event[ERR_CPL_UNDERFLOW] = root_bus.cpl_underflow;
   end
+
   assign csr_bus.grant           = 1'b0;
   assign csr_bus.grant_class     = '0;
   assign csr_bus.grant_len       = '0;
