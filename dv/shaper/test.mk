@@ -4,7 +4,7 @@
 SHAPER_DV    := dv/shaper
 SHAPER_BUILD := $(BUILD)/shaper
 SHAPER_SRC   := $(wildcard rtl/nmt_pkg.sv rtl/if/nmt_shaper_if.sv rtl/shaper/*.sv rtl/shaper/*.f rtl/vtime/nmt_vtime_mul.sv \
-                 rtl/common/*.sv rtl/chk/nmt_shaper_chk.sv rtl/chk/nmt_ram_chk.sv \
+                 rtl/common/*.sv rtl/chk/nmt_shaper_chk.sv rtl/chk/nmt_fixed_latency_chk.sv rtl/chk/nmt_ram_chk.sv \
                  $(SHAPER_DV)/*.sv $(SHAPER_DV)/*.c $(SHAPER_DV)/*.f)
 
 SHAPER_VFLAGS := --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \

@@ -4,7 +4,7 @@
 VTIME_DV    := dv/vtime
 VTIME_BUILD := $(BUILD)/vtime
 VTIME_SRC   := $(wildcard rtl/nmt_pkg.sv rtl/if/nmt_vtime_if.sv rtl/vtime/*.sv rtl/vtime/*.f \
-                 rtl/common/*.sv rtl/chk/nmt_vtime_chk.sv rtl/chk/nmt_ram_chk.sv \
+                 rtl/common/*.sv rtl/chk/nmt_vtime_chk.sv rtl/chk/nmt_fixed_latency_chk.sv rtl/chk/nmt_ram_chk.sv \
                  $(VTIME_DV)/*.sv $(VTIME_DV)/*.c $(VTIME_DV)/*.f)
 
 VTIME_VFLAGS := --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \

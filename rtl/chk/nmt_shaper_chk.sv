@@ -30,64 +30,35 @@ module nmt_shaper_chk
     input logic                     token_init
 );
 
-  localparam int unsigned WALK_W = $clog2(NUM_TENANTS + 2);
-
-  typedef struct packed {
-    shaper_op_e       op;
-    logic [CTX_W-1:0] ctx;
-  } pending_t;
-
-  logic                      accept;
-  pending_t                  pending_q     [$];
-  pending_t                  expected;
-  logic     [SH_LATENCY-1:0] accepted_q;
-  logic     [    WALK_W-1:0] walk_cycles_q;
+  logic accept;
 
   assign accept = req_valid && req_ready;
 
-  always_comb begin
-    expected = (pending_q.size() != 0) ? pending_q[0] : '0;
-  end
-
   // --------------------------------------------------------------------------
-  // Reference order and latency
+  // Order, latency, reset and walk
   // --------------------------------------------------------------------------
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      pending_q.delete();
-      accepted_q    <= '0;
-      walk_cycles_q <= '0;
-    end else begin
-      if (rsp_valid && pending_q.size() != 0) begin
-        void'(pending_q.pop_front());
-      end
-      if (accept) begin
-        pending_q.push_back('{op: req_op, ctx: req_ctx});
-      end
-      accepted_q <= {accepted_q[SH_LATENCY-2:0], accept};
-      if (!init_done) begin
-        walk_cycles_q <= walk_cycles_q + 1'b1;
-      end
-    end
-  end
+  nmt_fixed_latency_chk #(
+      .LATENCY    (SH_LATENCY),
+      .OP_W       ($bits(shaper_op_e)),
+      .CTX_W      (CTX_W),
+      .WALK_CYCLES(NUM_TENANTS),
+      .NAME       ("shaper")
+  ) u_pipe_chk (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req_valid(req_valid),
+      .req_ready(req_ready),
+      .req_op   (req_op),
+      .req_ctx  (req_ctx),
+      .rsp_valid(rsp_valid),
+      .rsp_op   (rsp_op),
+      .rsp_ctx  (rsp_ctx),
+      .init_done(init_done)
+  );
 
   // --------------------------------------------------------------------------
   // Handshakes
   // --------------------------------------------------------------------------
-  a_idle_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !req_ready && !rsp_valid)
-  else $error("shaper handshake active in reset");
-
-  a_ready_after_walk :
-  assert property (@(posedge clk) disable iff (!rst_n) req_ready == init_done)
-  else $error("shaper ready %b with init_done %b", req_ready, init_done);
-
-  a_walk_length :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(
-      init_done
-  ) |-> walk_cycles_q == WALK_W'(NUM_TENANTS))
-  else $error("shaper walk took %0d cycles", walk_cycles_q);
-
   a_request_legal :
   assert property (@(posedge clk) disable iff (!rst_n) accept |-> !$isunknown(
       req_op
@@ -97,18 +68,6 @@ module nmt_shaper_chk
   // --------------------------------------------------------------------------
   // Responses
   // --------------------------------------------------------------------------
-  a_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid == accepted_q[SH_LATENCY-1])
-  else $error("shaper response out of its fixed latency");
-
-  a_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rsp_valid |-> (rsp_op == expected.op) && (rsp_ctx == expected.ctx))
-  else
-    $error(
-        "shaper response op %0d ctx %h, expected %0d %h", rsp_op, rsp_ctx, expected.op, expected.ctx
-    );
-
   a_response_known :
   assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> !$isunknown(
       {rsp_tokens, rsp_release, rsp_due, rsp_wait}

@@ -26,66 +26,35 @@ module nmt_vtime_chk
     input logic                     init_done
 );
 
-  localparam int unsigned WALK_W = $clog2(NUM_TENANTS + 2);
-
-  typedef struct packed {
-    vtime_op_e        op;
-    logic [CTX_W-1:0] ctx;
-  } pending_t;
-
-  logic                      accept;
-  pending_t                  pending_q     [      $];
-  pending_t                  expected;
-  logic     [VT_LATENCY-1:0] accepted_q;
-  logic     [    WALK_W-1:0] walk_cycles_q;
-  tag_t                      class_vtime_q [CLASSES];
+  logic accept;
 
   assign accept = req_valid && req_ready;
 
-  always_comb begin
-    expected = (pending_q.size() != 0) ? pending_q[0] : '0;
-  end
-
   // --------------------------------------------------------------------------
-  // Reference order and latency
+  // Order, latency, reset and walk
   // --------------------------------------------------------------------------
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      pending_q.delete();
-      accepted_q    <= '0;
-      walk_cycles_q <= '0;
-    end else begin
-      if (rsp_valid && pending_q.size() != 0) begin
-        void'(pending_q.pop_front());
-      end
-      if (accept) begin
-        pending_q.push_back('{op: req_op, ctx: req_ctx});
-      end
-      accepted_q <= {accepted_q[VT_LATENCY-2:0], accept};
-      if (!init_done) begin
-        walk_cycles_q <= walk_cycles_q + 1'b1;
-      end
-    end
-    class_vtime_q <= class_vtime;
-  end
+  nmt_fixed_latency_chk #(
+      .LATENCY    (VT_LATENCY),
+      .OP_W       ($bits(vtime_op_e)),
+      .CTX_W      (CTX_W),
+      .WALK_CYCLES(NUM_TENANTS),
+      .NAME       ("vtime")
+  ) u_pipe_chk (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req_valid(req_valid),
+      .req_ready(req_ready),
+      .req_op   (req_op),
+      .req_ctx  (req_ctx),
+      .rsp_valid(rsp_valid),
+      .rsp_op   (rsp_op),
+      .rsp_ctx  (rsp_ctx),
+      .init_done(init_done)
+  );
 
   // --------------------------------------------------------------------------
   // Handshakes
   // --------------------------------------------------------------------------
-  a_idle_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !req_ready && !rsp_valid)
-  else $error("vtime handshake active in reset");
-
-  a_ready_after_walk :
-  assert property (@(posedge clk) disable iff (!rst_n) req_ready == init_done)
-  else $error("vtime ready %b with init_done %b", req_ready, init_done);
-
-  a_walk_length :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(
-      init_done
-  ) |-> walk_cycles_q == WALK_W'(NUM_TENANTS))
-  else $error("vtime walk took %0d cycles", walk_cycles_q);
-
   a_request_known :
   assert property (@(posedge clk) disable iff (!rst_n) accept |-> !$isunknown(
       {req_op, req_level, req_parent, req_parent_new}
@@ -105,18 +74,6 @@ module nmt_vtime_chk
   // --------------------------------------------------------------------------
   // Responses
   // --------------------------------------------------------------------------
-  a_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid == accepted_q[VT_LATENCY-1])
-  else $error("vtime response out of its fixed latency");
-
-  a_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rsp_valid |-> (rsp_op == expected.op) && (rsp_ctx == expected.ctx))
-  else
-    $error(
-        "vtime response op %0d ctx %h, expected %0d %h", rsp_op, rsp_ctx, expected.op, expected.ctx
-    );
-
   a_response_known :
   assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> !$isunknown(
       {rsp_start, rsp_finish}
@@ -126,6 +83,12 @@ module nmt_vtime_chk
   // --------------------------------------------------------------------------
   // Class virtual time never moves back
   // --------------------------------------------------------------------------
+  tag_t class_vtime_q[CLASSES];
+
+  always_ff @(posedge clk) begin
+    class_vtime_q <= class_vtime;
+  end
+
   for (genvar c = 0; c < CLASSES; c++) begin : g_class
     tag_t advance;
     assign advance = class_vtime[c] - class_vtime_q[c];
