@@ -54,7 +54,7 @@ built.
      - Serious
      - Each group keeps its first entries in a flop buffer kept coherent with
        pushes, and a two-stage selector picks the earliest group head, so any
-       group releases in consecutive slots (specification section 6.10).
+       group releases in consecutive slots (specification section 6.11).
      - test-top-release-burst. Not yet run.
    * - R4
      - A flow stays idle while its tenant serves more than 2^23 tag units, or
@@ -64,7 +64,7 @@ built.
      - Tags, virtual times and release times are stored and compared at 64
        bits and cut to 24-bit keys only inside lists. A return from idle or
        from the release list is a new backlog, and a release time already due
-       bypasses the list (specification sections 6.1, 6.3 and 6.7).
+       bypasses the list (specification sections 6.1, 6.3 and 6.8).
      - test-olist-wrap passes. test-top-tag-wrap not yet run.
    * - R5
      - 1,024 equal-weight flows share one rank over 16 sublists. EXTRACT of
@@ -160,7 +160,7 @@ built.
      - Moderate
      - When an idle flow becomes backlogged, its release time becomes the
        later of the stored value and the time base, and pacing advances from
-       there (specification section 6.7).
+       there (specification section 6.8).
      - test-top-pacing. Not yet run.
    * - R15
      - The committed head of a tenant in a paused class, or of a tenant waiting
@@ -182,7 +182,7 @@ built.
      - A moved flow is rebased as F_new = V_new + max(0, F_old - V_old) before
        its start tag is computed. A tenant that changes class is rebased the
        same way against V_c, and an added flow starts at its tenant's V_t
-       (specification section 6.11).
+       (specification section 6.12).
      - test-top-move. Not yet run.
    * - R17
      - Successive winners of one class lie in different sublists of one parent
@@ -190,7 +190,7 @@ built.
        write-back, and the plan did not show that one grant per slot holds.
      - Moderate
      - No change of behaviour. The case is stated as part of the rate target
-       (specification section 6.12) and measured as its own variant.
+       (specification section 6.13) and measured as its own variant.
      - rate-olist (one parent) runs and misses the rate (known issues).
        rate-top-mixed not yet run.
    * - R18
@@ -203,7 +203,7 @@ built.
        at V_t and the list order breaks.
      - Serious
      - A flow that becomes the committed head without a choice clamps V_t to
-       its start tag, as a choice would (specification sections 6.3 and 6.6).
+       its start tag, as a choice would (specification sections 6.3 and 6.7).
      - test-top-head-clamp. Not yet run.
    * - R19
      - A waiting paced flow is removed. Its release-list entry stays, because

@@ -105,11 +105,9 @@ In service       Granted. The flow waits for the queue manager's post-grant
 Waiting          Backlogged and in the release list until its pacing time.
 ================ ==============================================================
 
-Internally a listed flow may also sit in its tenant's parking slot, and a flow
-may be held as a speculative next head behind the committed head. Both are
-invisible at the ports. A parked flow and a speculative head behave in every
-respect as a listed flow, and this document treats them as listed unless it
-says otherwise.
+Internally a listed flow may also sit in its tenant's parking slot while the
+tenant refills. The slot is invisible at the ports, and a parked flow behaves
+in every respect as a listed flow.
 
 A tenant is unconfigured until its first configure tenant command. A
 configured tenant is in one of the states in the following table.
@@ -119,13 +117,17 @@ State            Meaning
 ================ ==============================================================
 Inactive         No committed head and not in any list.
 Listed           Has a committed head and is in its class list.
+Refilling        Was granted, and its next committed head has been chosen but
+                 is not yet visible to its class (section 6.5).
+Deferred         Was granted, and the choice of its next committed head waits
+                 for the post-grant event of the granted flow (section 6.5).
 Waiting          Is in the release list, because its token bucket is
                  negative. A waiting tenant has a committed head, except after
                  a withdrawal has taken its last flow (section 5.4).
 ================ ==============================================================
 
-A tenant that waits for the refill of its next head is listed for the
-purposes of this document. Section 6 gives every state change.
+A refilling or deferred tenant is in no class list, so no decision can choose
+it. Section 6 gives every state change.
 
 2. Ports
 ========
@@ -296,7 +298,7 @@ table, at its visibility cycle (section 7).
      - POST_GRANT, length L
      - POST_GRANT, EMPTY
    * - Idle
-     - New backlog with head length L (section 6.6)
+     - New backlog with head length L (section 6.7)
      - ERR_EVT_UNEXPECTED
      - ERR_EVT_UNEXPECTED
    * - Listed
@@ -309,7 +311,7 @@ table, at its visibility cycle (section 7).
      - ERR_EVT_UNEXPECTED
    * - In service
      - Coalesced
-     - Service ends, head length L, continued backlog (section 6.6)
+     - Service ends, head length L, continued backlog (section 6.7)
      - Service ends, the flow goes idle
    * - Waiting
      - Coalesced
@@ -373,7 +375,7 @@ cycle of every grant from ``gnt_time``.
 ---------------
 
 A completion returns ``cpl_bytes`` bytes of class ``cpl_class`` that have left
-the port. It lowers that class's bytes in flight (section 6.9) at its
+the port. It lowers that class's bytes in flight (section 6.10) at its
 visibility cycle. When the bytes in flight are smaller than ``cpl_bytes``, they
 become zero and ERR_CPL_UNDERFLOW is set. A completion may cover part of a
 frame or several frames, and the block does not match completions to grants.
@@ -560,7 +562,7 @@ Non-zero, the rate must lie in 83,886 to 3,355,443,200 raw UQ6.26 units (0.00125
 to 50 bytes per ns), the inverse rate in the pacing range, and their raw
 product must lie in 2^48 to 2^48 + 2^36. The inverse rate is therefore never
 below the reciprocal of the rate, so a tenant is never released before its
-tokens have refilled (section 6.8), and is at most 2^-12 above it. The burst
+tokens have refilled (section 6.9), and is at most 2^-12 above it. The burst
 is not checked.
 
 The flows of a tenant count toward its limit of 1,024 from the effect of the
@@ -572,9 +574,9 @@ move or flush that takes them away, whatever their state.
 
 The commands that name a flow act on it as shown in the following table, in
 which "re-keyed" means that the flow leaves its tenant's flow list and is
-listed again with the new tags, with the listing time of E (section 6.5).
-Parked flows and speculative heads are listed flows and are handled as such,
-and the block returns a speculative head to the list before it acts on it.
+listed again with the new tags, with the listing time of E (section 6.6).
+Parked flows are listed flows and are handled as such. The granted flow of a
+deferred tenant is in service until its post-grant event.
 
 ================ =================== =================== =================== ===================
 Flow state       Remove              Move to tenant t'   Set weight          Set pacing rate
@@ -599,27 +601,35 @@ Waiting          Removal pending,    Tenant becomes t'   New w^-1 used at    Rel
 
 A move to the flow's own tenant completes with CMD_OK and changes nothing.
 A flow "placed" in its new tenant is handled as a ready flow of that tenant
-(section 6.6), so it becomes the committed head of an inactive tenant. A moved
+(section 6.7), so it becomes the committed head of an inactive tenant. A moved
 flow's weight moves from one weight sum to the other at E, in every state. A
 flow that becomes free leaves its tenant's weight sum at E, also when its
 removal is pending. An idle flow is made free by remove with no other effect,
 and a flow id that is free can be added again at once.
 
 An ungranted committed head is withdrawn as follows. The flow leaves the head.
-The tenant then commits its next head exactly as it does after a grant
-(section 6.4) but without the charge to V_t or the token bucket, and the
-tenant's rank is recomputed as F_t = S_t + L x w_t^-1 from the new head. A
-listed tenant is listed again with the new tags, and a listed tenant with no
+The tenant then chooses its next head at E by the choice of section 6.5 with
+V = V_t, without deferral, without a refill delay and without a charge to V_t
+or the token bucket, and the tenant's rank is recomputed as F_t = S_t + L x
+w_t^-1 from the new head. The head chosen by a refill counts as the committed
+head from the refill's start, so a withdrawal during a refill replaces it and
+the refill's outcome uses the new head. A listed tenant is listed again with the new tags, and a listed tenant with no
 flow left in its list goes inactive and leaves its class list at once. A
 waiting tenant stays waiting, with the new head or, when no flow is left, with
 none, and keeps its place in the release list. Its release then makes it
-inactive if it still has no head (section 6.10). Withdrawal needs no grant, so
+inactive if it still has no head (section 6.11). Withdrawal needs no grant, so
 remove, move and flush take effect on a committed head that cannot be granted
 because its class is paused or disabled or its tenant waits for tokens.
 
+A deferred tenant has no committed head. Its deferral ends at the post-grant
+event of its granted flow in every case. When that flow has been removed or
+moved meanwhile, the refill that starts then is made without it, so a flush
+of a deferred tenant leaves it deferred until that event and inactive N_REF
+cycles later.
+
 A flow whose removal is pending is in service or waiting. Its next post-grant
 event, with or without EMPTY, or its release makes it free (sections 3.2 and
-6.10). A waiting flow keeps its release-list entry until then, so that no flow
+6.11). A waiting flow keeps its release-list entry until then, so that no flow
 id is ever in the release list twice.
 
 5.5 Add flow
@@ -649,7 +659,7 @@ The tenant commands act as shown in the following table.
        burst).
    * - Configure, configured tenant
      - The new parameters replace the old. A change of class rebases the
-       tenant into the new class (section 6.11) and moves a listed tenant to
+       tenant into the new class (section 6.12) and moves a listed tenant to
        the new class list. The token bucket is first filled to E at the old
        rate and then capped at the new burst.
    * - Set tenant weight
@@ -722,8 +732,8 @@ decision issued in cycle n when all of the following hold in cycle n:
 - CTRL.ENABLE and its CLASS_CTRL.ENABLE are set (section 4),
 - its pause is not seen (section 3.5),
 - CLASS_CTRL.SHAPE is clear, or its class tokens are not negative (section
-  6.9),
-- its bytes in flight are below CLASS_INFLIGHT (section 6.9),
+  6.10),
+- its bytes in flight are below CLASS_INFLIGHT (section 6.10),
 - it has at least one listed tenant.
 
 The decision takes the lowest-numbered class that may take part (class 0 has
@@ -731,8 +741,8 @@ the highest priority). When no class may take part, no decision is issued.
 
 The block chooses the cycles in which it issues decisions, at most one per
 cycle and only while the grant FIFO has room. The testbench takes them from
-the grants (section 3.3). The rate target (section 6.12) and the release bound
-(section 6.10) limit how long the block may hold a decision back.
+the grants (section 3.3). The rate target (section 6.13) and the release bound
+(section 6.11) limit how long the block may hold a decision back.
 
 6.3 Tags and virtual time
 -------------------------
@@ -766,11 +776,11 @@ be the smallest S key among the listed children and v the whole part of V.
 When m is later than key(V), V takes the value v + ((m - v) mod 2^24) with a
 zero fraction, and otherwise V is unchanged. The chosen child is then the listed child
 with the smallest F key among those whose S key precedes or equals key(V).
-Ties are settled as in section 6.5. The clamp is kept in V. Because of the
+Ties are settled as in section 6.6. The clamp is kept in V. Because of the
 clamp, a parent with any listed child always has an eligible one.
 
 A flow that becomes its tenant's committed head without a choice (section
-6.6) clamps V_t in the same way, with m the key of its own S. Without this
+6.7) clamps V_t in the same way, with m the key of its own S. Without this
 clamp, a tenant whose flows are backlogged one at a time never raises V_t to
 their start tags, and when sigma_t is below the flow's w^-1 the flow's keys
 run ahead of V_t by L x (w^-1 - sigma_t) per frame until they leave the half
@@ -778,7 +788,7 @@ range.
 
 A parent's virtual time advances by L x sigma_p for each frame of length L
 granted from it, added after the choice. Between grants it changes only by the
-clamp and by rebasing (section 6.11).
+clamp and by rebasing (section 6.12).
 
 6.4 Decisions
 -------------
@@ -794,18 +804,11 @@ visible in cycle d has been applied (section 7.2).
    the time of cycle d. h is in service from cycle d on.
 4. Tenant charges: V_t advances by L x sigma_t. The token bucket of t is
    filled to the time of cycle d, capped at the burst and charged L
-   (section 6.8). The pacing release time of h advances (section 6.7).
-5. Next head: t chooses its next head from its listed flows by section 6.3
-   with V = V_t after the charge, and the clamp is kept in V_t. The chosen
-   flow becomes the committed head.
-6. Tenant route: with a new head of length L' and tokens not negative, t
-   stays backlogged with S_t = F_t and F_t = S_t + L' x w_t^-1 and is listed
-   again in c with the listing time of cycle d. With a new head and negative
-   tokens, t goes to the release list with its F_t left as the finish of the
-   granted frame, and its release tags it as a new backlog. With no new head,
-   t goes inactive.
-7. Class charges: V_c, the class tokens and the class bytes in flight are
-   charged as described below and in section 6.9.
+   (section 6.9). The pacing release time of h advances (section 6.8).
+5. Refill: t leaves its class list and starts a refill in cycle d (section
+   6.5).
+6. Class charges: V_c, the class tokens and the class bytes in flight are
+   charged as described below and in section 6.10.
 
 The class virtual time is charged with a lag of D_V = 16 decisions of the same
 class. Let decisions of class c be numbered k = 0, 1, 2 from reset. Decision
@@ -820,25 +823,78 @@ Each charge uses the sigma in force at its decision. A tenant's V_t has no
 lag, and decisions and tag computations see the charges and clamps of all
 earlier decisions.
 
-6.5 Ties and listing time
+6.5 Refill and deferral
+-----------------------
+
+A refill chooses a tenant's next committed head. It starts in a cycle s and
+its outcome takes effect in cycle s + N_REF, with N_REF = 64. Between the two
+the tenant is refilling and in no class list, so a tenant is granted at most
+once every N_REF cycles. A refill starts at each grant of the tenant (s = d,
+the decision cycle) and at the end of a deferral (below).
+
+Choice. At s the tenant chooses from its listed flows of cycle s by section
+6.3 with V = V_t (after the charge of step 4 when s is a decision cycle). The
+chosen flow leaves the list and is the refill's head. When no flow is listed
+the refill has no head.
+
+Deferral. At a grant the choice is deferred when the granted flow h could be
+the next head. Let V be V_t after the charge, m the smallest S key among t's
+listed flows, V' the clamp of V over them (section 6.3), b the flow that the
+choice would take with V', and F_h the finish tag of the granted frame. The
+choice is deferred when any of the following holds in cycle d:
+
+- t has no listed flow,
+- key(V) precedes m and key(F_h) precedes m, so that h alone would be
+  eligible if it were listed,
+- key(F_h) precedes or equals key(V') and key(F_h + 64 x w_h^-1) precedes
+  the F key of b, so that h with the shortest frame would win.
+
+A deferred tenant chooses nothing at d, keeps V_t without the clamp, and
+leaves b listed with listing time d. It stays deferred until the cycle v in
+which the post-grant event of h is applied, and is absent from its class meanwhile. At v, after h has been
+placed as a ready flow, waiting, idle or free by that event (section 6.7), the
+tenant starts a refill with s = v. No charge is made at v, and the tenant
+keeps S_t = F_t as a backlogged tenant.
+
+Outcome. At s + N_REF the refill takes effect as follows.
+
+- With a head h' and the tenant's tokens not negative, h' becomes the
+  committed head, the clamp of the choice is kept in V_t, and the tenant is
+  listed in its class with S_t = F_t, F_t = S_t + L' x w_t^-1 (L' the head
+  length of h'), listing time s + N_REF.
+- With a head and negative tokens, h' becomes the committed head and the
+  tenant goes to the release list in cycle s + N_REF with the release time
+  computed at its last grant (section 6.9), or is listed as above when that
+  time is already due.
+- Without a head and with flows listed in the tenant's flow list in cycle
+  s + N_REF (flows that became ready during the refill), the tenant starts a
+  new refill with s' = s + N_REF, and the outcome of that refill counts as a
+  new backlog of the tenant (S_t = max(F_t, V_c), section 6.3).
+- Without a head and with no listed flow, the tenant goes inactive.
+
+The clamp of a choice is applied to V_t at s, so tags computed for the
+tenant's flows during the refill see it. The head chosen at s is the
+tenant's committed head for every command from s on.
+
+6.6 Ties and listing time
 -------------------------
 
 When two children of one parent have equal F keys and both are eligible, the
 one listed earlier wins. A child's listing time is the cycle of the input or
 decision that last listed it, and within one cycle the order of section 7.2.
-Returning a speculative head to the list, parking a flow and merging it into
-a refill do not change its listing time. Re-keying by a command gives the
-command's effect cycle.
+Parking a flow and merging it into a refill do not change its listing time.
+The flow left listed by a deferral gets listing time d. Re-keying by a
+command gives the command's effect cycle.
 
-6.6 Flow backlog
+6.7 Flow backlog
 ----------------
 
 A flow becomes backlogged at an unflagged event for an idle flow (new backlog)
 and at a post-grant event with a length (continued backlog), both at the
 event's visibility cycle v. In either case its pacing release time R is
-checked first (section 6.7). When R is due in cycle v, the flow is ready at
+checked first (section 6.8). When R is due in cycle v, the flow is ready at
 once. Otherwise it goes to the release list and becomes ready at its release
-(section 6.10), which counts as a new backlog.
+(section 6.11), which counts as a new backlog.
 
 A flow that becomes ready is tagged by section 6.3 against its tenant's V_t,
 as a new backlog or a continued one, and then placed as follows.
@@ -846,13 +902,15 @@ as a new backlog or a continued one, and then placed as follows.
 - When its tenant is inactive, it becomes the committed head, V_t is clamped
   to its S (section 6.3), and the tenant has a new backlog: S_t = max(F_t,
   V_c), F_t = S_t + L x w_t^-1. The tenant's token bucket is filled to the
-  current time. With tokens not negative the tenant is listed in its class,
-  and otherwise it goes to the release list as in section 6.8.
+  current time. With tokens not negative the tenant is listed in its class
+  in the same cycle, and otherwise it goes to the release list as in section
+  6.9.
 - When its tenant is waiting with no committed head, it becomes the committed
   head, V_t is clamped to its S, and the tenant stays waiting.
-- Otherwise it is listed in its tenant's flow list.
+- Otherwise (the tenant is listed, refilling, deferred or waiting with a
+  head) it is listed in its tenant's flow list with listing time v.
 
-6.7 Pacing
+6.8 Pacing
 ----------
 
 A paced flow has an inverse pacing rate rho^-1 and a next release time R
@@ -866,7 +924,7 @@ time base in cycle n.
 - A flow that is not paced (rho^-1 = 0) has R equal to its value at the last
   new backlog and is always due.
 
-6.8 Tenant token buckets
+6.9 Tenant token buckets
 ------------------------
 
 A shaped tenant has a rate r, an inverse rate r^-1, a burst B, a token count
@@ -885,8 +943,8 @@ are still negative. A released tenant is listed without a further check of
 its tokens, which are not negative at its release time. A tenant that is not
 shaped does not wait.
 
-6.9 Class shaping and bytes in flight
--------------------------------------
+6.10 Class shaping and bytes in flight
+--------------------------------------
 
 A class with shaping on has a rate r_c (CLASS_RATE) and a burst B_c
 (CLASS_BURST) and a token
@@ -903,14 +961,14 @@ Bytes in flight saturate at 2^24 - 1. Because the charges land N_VIS cycles
 after the decision, a class may overrun its limit and its bucket by the grants
 of up to N_VIS / 2 decisions.
 
-6.10 Release list
+6.11 Release list
 -----------------
 
 Flows waiting for their pacing time and tenants waiting for tokens are held in
 one release list, ordered by release key and then by arrival stamp. The stamp
 is the order in which entries were placed in the list, in the cycle order of
 section 7.2. An entry is due in the first cycle in which its release time is
-due (section 6.7). Releases leave in list order, at most one every two cycles.
+due (section 6.8). Releases leave in list order, at most one every two cycles.
 Release i, whose entry is due in cycle q(i), is visible in cycle
 
    r(i) = max(q(i) + N_REL, r(i - 1) + 2)
@@ -934,7 +992,7 @@ chooses it (for a flow, with its tenant), that decision is issued no later than
 ceil(R) + 60 ns + 2k cycles. No entry is granted before its release time,
 because its decision cannot come before its visibility cycle.
 
-6.11 Rebasing
+6.12 Rebasing
 -------------
 
 A child that moves to another parent keeps its credit against its old parent's
@@ -949,29 +1007,33 @@ against V_t of the two tenants. A tenant that changes class is rebased against
 V_c of the two classes. An added flow starts at V_t of its tenant and a newly
 configured tenant at V_c of its class (section 5).
 
-6.12 Throughput
+6.13 Throughput
 ---------------
 
 With every flow backlogged, events at one per cycle and one command per 1,000
 cycles, the block issues one decision per slot, which is 212.5 M grants per
 second. This holds when successive decisions of one class fall in different
-sublists of one parent with mixed weights, when one tenant holds a whole
-class, and when one tenant holds most of its class's weight. It is a
-performance target, measured by the rate tests with the replay and stall
-counters, and changes no behaviour in this section.
+sublists of one parent with mixed weights and when every class holds enough
+tenants to cover the refill time. It is a performance target, measured by the
+rate tests with the replay and stall counters, and changes no behaviour in
+this section.
 
-6.13 Consecutive grants of one flow
+A tenant is granted at most once every N_REF cycles (section 6.5), and a
+deferred tenant waits in addition for the queue manager's post-grant event.
+A class that holds fewer than N_REF / 2 backlogged tenants therefore cannot
+take every slot, and one tenant holding a class receives at most one grant
+every N_REF cycles. The rate tests report these cases as figures.
+
+6.14 Consecutive grants of one flow
 -----------------------------------
 
-A flow in service is in none of its tenant's lists, so it is never a
-candidate when its tenant chooses the next committed head (section 6.4, step
-5). The tenant's next head is therefore always another flow, when one is
-listed. A flow whose weight calls for consecutive grants of its tenant, which
-happens when it holds more than half of the weight of the tenant's backlogged
-flows, receives at most every other grant of its tenant while another flow is
-listed. Its service then falls behind its fluid fair share without bound,
-so the fairness bound of the requirements is not met for such a flow. This is
-listed as a known issue.
+A flow in service is in none of its tenant's lists. When it could be its
+tenant's next head, the tenant's choice is deferred to its post-grant event
+(section 6.5), so the flow competes with its new head length and S = F as a
+backlogged flow. A flow that holds most of its tenant's weight therefore
+receives consecutive grants of its tenant as WF2Q+ requires, one every N_REF
+cycles or more, and each backlogged flow stays within one maximum frame of
+its fluid fair share at every grant of its tenant.
 
 7. Visibility and ordering
 ==========================
@@ -995,6 +1057,7 @@ Register write taking effect in c    c + N_VIS, except the time increment
 Pause edge before the end of cycle c c + N_XOFF (N_XOFF = 3)
 Release of an entry due in cycle q   r = max(q + N_REL, previous release + 2)
 Class charges of a decision in d     d + N_VIS
+Refill started in s                  s + N_REF (N_REF = 64, section 6.5)
 Class virtual time                   After D_V further decisions of the class
                                      (section 6.4)
 ==================================== =============================================
@@ -1013,10 +1076,11 @@ following order, and the decision of that cycle, if any, comes last.
 
 1. Register writes.
 2. The command whose effect cycle it is.
-3. The release of that cycle.
-4. The event of that cycle.
-5. Class charges that land, then the completion of that cycle.
-6. The decision.
+3. Refill outcomes, in the order in which their refills started.
+4. The release of that cycle.
+5. The event of that cycle, and the refill that it starts.
+6. Class charges that land, then the completion of that cycle.
+7. The decision, and the refill that it starts.
 
 7.3 Requests that meet
 ----------------------
@@ -1041,6 +1105,15 @@ cycles.
        queue manager must not do this (section 3.2).
    * - Event and decision of the flow, same cycle
      - The event is applied first, and the decision sees it.
+   * - Event for a flow of a refilling or deferred tenant
+     - The flow is listed in its tenant's flow list. A refill that started
+       before the event does not see it.
+   * - Refill outcome and event for a flow of the same tenant, same cycle
+     - The outcome first. When it makes the tenant inactive, the event's
+       flow becomes its committed head.
+   * - Post-grant event of the granted flow of a deferred tenant
+     - The flow is placed first, then the tenant starts its refill in the
+       same cycle, so the flow can be chosen again.
    * - Command and event on one flow, same cycle
      - The command first. Add then event: the event starts a backlog. Remove
        of an idle or listed flow then event: ERR_EVT_FLOW. Remove of a flow
@@ -1086,7 +1159,7 @@ cycles.
    * - Time increment write and a release due
      - The due cycle follows the time base as written (section 6.1).
    * - Two tenants or flows with equal F keys
-     - The one listed earlier (section 6.5).
+     - The one listed earlier (section 6.6).
    * - Configure tenant and add flow to it
      - In queue order. The add is checked against the sigma and state after
        the configure.

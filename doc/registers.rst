@@ -237,7 +237,7 @@ CLASS_CTRL are given in the following table.
 Bits   Field        Reset  Meaning
 ====== ============ ====== =====================================================
 0      ENABLE       1      The class may take part in decisions (section 6.2)
-1      SHAPE        0      Class shaping is on (section 6.9)
+1      SHAPE        0      Class shaping is on (section 6.10)
 ====== ============ ====== =====================================================
 
 The other class registers are given in the following table.
