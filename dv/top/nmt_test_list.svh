@@ -7,6 +7,7 @@
 `include "nmt_test_walk_end.svh"
 `include "nmt_test_cmdq.svh"
 `include "nmt_test_idle_ports.svh"
+`include "nmt_test_list_scenarios.svh"
 
 function automatic nmt_test_base nmt_test_create(string name, nmt_tb_env env);
   nmt_test_regs       regs;
@@ -40,6 +41,6 @@ function automatic nmt_test_base nmt_test_create(string name, nmt_tb_env env);
       idle_ports = new(env);
       return idle_ports;
     end
-    default: return null;
+    default: return nmt_test_create_scenario(name, env);
   endcase
 endfunction

@@ -1,0 +1,72 @@
+// ============================================================================
+// nmt_ctl_if.sv : command effects from the sequencer to the scheduler
+// ============================================================================
+interface nmt_ctl_if;
+  import nmt_pkg::*;
+
+  // Command effect, in its effect cycle
+  logic                      apply_valid;
+  logic                      apply_hold;
+  cmd_op_e                   apply_op;
+  flow_id_t                  apply_flow;
+  tenant_id_t                apply_tenant;
+  class_id_t                 apply_class;
+  inv_weight_t               apply_inv_weight;
+  sigma_t                    apply_sigma;
+  rate_t                     apply_rate;
+  inv_rate_t                 apply_inv_rate;
+  logic        [BURST_W-1:0] apply_burst;
+  inv_rate_t                 apply_pace_inv_rate;
+
+  // Scheduler walk finished
+  logic                      sched_init_done;
+
+  modport ctl(
+      output apply_valid,
+      input apply_hold,
+      output apply_op,
+      output apply_flow,
+      output apply_tenant,
+      output apply_class,
+      output apply_inv_weight,
+      output apply_sigma,
+      output apply_rate,
+      output apply_inv_rate,
+      output apply_burst,
+      output apply_pace_inv_rate,
+      input sched_init_done
+  );
+
+  modport sched(
+      input apply_valid,
+      output apply_hold,
+      input apply_op,
+      input apply_flow,
+      input apply_tenant,
+      input apply_class,
+      input apply_inv_weight,
+      input apply_sigma,
+      input apply_rate,
+      input apply_inv_rate,
+      input apply_burst,
+      input apply_pace_inv_rate,
+      output sched_init_done
+  );
+
+  modport monitor(
+      input apply_valid,
+      input apply_hold,
+      input apply_op,
+      input apply_flow,
+      input apply_tenant,
+      input apply_class,
+      input apply_inv_weight,
+      input apply_sigma,
+      input apply_rate,
+      input apply_inv_rate,
+      input apply_burst,
+      input apply_pace_inv_rate,
+      input sched_init_done
+  );
+
+endinterface
