@@ -11,8 +11,12 @@ same state, full queues, errors and resets in mid-operation, and a
 recomputation of its rate and memory budgets. Only faults that could be shown
 with a failing case were kept. Cases R1 to R12 were found first, R13 to R17 by
 working further cases through the fixed plan, and R18 to R21 while the
-specification was written from it. Every fix is now part of the
-Normanton-TM Block Specification.
+specification was written from it. R22 to R27 were found when the list
+engine's hazard handling and the tenant-head scheme were revised, by a
+reviewer who saw only the requirements and the revised plan, and R28 while
+the tests of the revised plan were written. Every fix is now
+part of the Normanton-TM Block Specification or the Normanton-TM
+Ordered-List Engine specification.
 
 The following table lists each fault, its severity, its fix and the test that
 covers it, as named in the Normanton-TM Test Plan. The unit tests named
@@ -88,9 +92,13 @@ built.
        tenant's refill of 13 cycles or more, about 33 M grants/s against
        212.5 M. A tenant with most of its class's weight does the same.
      - Serious
-     - The committed head is backed by a queue of speculative next heads,
-       chosen with projected V_t and returned whenever a visible arrival or
-       command would change them, so one tenant can win consecutive slots.
+     - No class decision waits for a refill. A refilled tenant becomes
+       visible N_REF cycles after its grant's decision, so one tenant is
+       granted at most once every N_REF cycles. The speculative head queue
+       of the first plan was dropped after R25, because each further head
+       depends on the charged V_t of the one before it. The one-tenant rate
+       is a reported figure, not a target (specification sections 6.5 and
+       6.13).
      - rate-top-one-tenant, rate-top-dominant. Not yet run.
    * - R8
      - Decisions issue at exactly one per slot, so every replay (about one per
@@ -137,9 +145,8 @@ built.
        both.
      - Serious
      - Commands act on the flow where it is: a parked flow is taken out of
-       its slot in order with the refill, a speculative head is returned
-       first, and add refuses a flow that is not free (specification section
-       5.4).
+       its slot in order with the refill, and add refuses a flow that is not
+       free (specification section 5.4).
      - test-top-move, test-top-cmd-states. Not yet run.
    * - R13
      - The queue manager reports an arrival for a flow whose grant is still in
@@ -238,4 +245,82 @@ built.
        6.11).
      - test-vtime-random-1 and test-vtime-random-2 pass with tags across
        the wrap. test-top-tag-wrap not yet run.
-
+   * - R22
+     - A class chain holds W (64 entries), X (64) and Y (20). Decision A
+       pushes tenant e (rank 150) into full X, which moves X's tail into Y,
+       and removes W's head. Decision B, one slot later, must take e. B's row
+       compare falls in A's edit cycle, so B never sees e, and cancelling A's
+       insert would leave e listed after the split or three partial
+       sublists in a row.
+     - Critical
+     - A pushed entry is part of its target sublist's forwarded row as soon
+       as its position is known. A later decision that takes it extracts it
+       normally, with borrow and merge. Inserts are never cancelled.
+     - test-olist-push-after-split, test-top-heavy-tenant. Not yet run.
+   * - R23
+     - A chain holds V (64), X (64) and Y (1). A refill borrows Y's entry,
+       empties Y and frees it at write-back. A PUSH one slot later targets Y
+       from the stale descriptor and writes it after another parent's split
+       has taken Y from the pool, so two chains share one row.
+     - Critical
+     - A freed sublist stays out of the free lists until every operation
+       that started before the free has finished, and a later push on the
+       same parent into a sublist being emptied keeps it.
+     - test-olist-freed-push and the pool conservation assertions. Not yet
+       run.
+   * - R24
+     - A class has just left pause with V_c = 1,000. Listed are T1 (S
+       1,200, F 1,300) and T2 (S 1,500), pending are Q (S 1,400), carried by
+       the PUSH_DEQ, and P (S 900, F 1,900), compared in the final stage.
+       The engine clamps to 1,200 and grants T1, although P was eligible and
+       should win.
+     - High
+     - The caller passes the pending entries' eligibility and smallest key
+       with the request. The engine clamps over the list, the pushed entry
+       and the pending set, and not at all when a pending entry is eligible.
+     - test-top-pending-race and the random top-level tests. Not yet run.
+   * - R25
+     - All 64 tenants are in class 0 and tenant 0 has weight 64. Nearly every
+       decision would wait about five slots for tenant 0's refill, a third of
+       the rate, and a tenant waiting for the queue manager would hold a paced
+       flow of another tenant past its release bound.
+     - High
+     - No class decision waits for a refill or an event. A refill takes
+       effect N_REF = 64 cycles after its start, and a tenant whose granted
+       flow could win again is deferred to that flow's post-grant event and
+       is absent from its class meanwhile (specification section 6.5).
+     - test-top-deferral, test-top-dominant-2of3, test-top-dominant-10of11,
+       rate-top-dominant. Not yet run.
+   * - R26
+     - 64 equal tenants are in class 0. At each round boundary the lagged
+       class key is below every start tag, so D_V decisions a round take the
+       clamp path, each about three slots longer, for 82 to 88% of the rate.
+     - High
+     - Each parent keeps its smallest sublist minimums and the sublist that
+       holds the minimum, exact while operations are in flight, and a
+       decision reads the eligible and the clamp sublist in one pass.
+     - rate-olist (clamp-heavy stream), rate-top. Not yet run.
+   * - R27
+     - A tenant's choice is deferred to its granted flow's post-grant event
+       while a remove or flush meets the tenant. The candidate found by the
+       refill could stay held out of the list, or the flow could be listed
+       or granted after the command completed.
+     - Moderate
+     - The candidate is returned to the list at once with listing time d,
+       and no clamp is kept. The granted flow of a deferred tenant is in
+       service for every command, and the deferral ends at its post-grant
+       event in every case (specification sections 5.4 and 6.5).
+     - test-top-deferral. The command cases wait for the remove, move and
+       flush commands (known issues).
+   * - R28
+     - Eight tenants share class 0 and one holds 90% of its weight. The
+       refill delay lets it take at most one grant every N_REF cycles, fewer
+       than its share calls for. Kept backlogged with S_t = F_t, its finish
+       tag falls behind V_c by about a tenth of a frame every N_REF cycles,
+       passes 2^22 after about 12 M cycles at 236-byte frames, and its keys
+       then compare as later than V_c.
+     - Serious
+     - Every refill outcome tags the tenant as a new backlog, S_t = max(F_t,
+       V_c), so a tenant capped by the refill delay gives up the service it
+       could not take (specification section 6.5).
+     - rate-top-dominant, test-top-heavy-tenant. Not yet run.

@@ -853,24 +853,31 @@ A deferred tenant chooses nothing at d, keeps V_t without the clamp, and
 leaves b listed with listing time d. It stays deferred until the cycle v in
 which the post-grant event of h is applied, and is absent from its class meanwhile. At v, after h has been
 placed as a ready flow, waiting, idle or free by that event (section 6.7), the
-tenant starts a refill with s = v. No charge is made at v, and the tenant
-keeps S_t = F_t as a backlogged tenant.
+tenant starts a refill with s = v. No charge is made at v.
 
 Outcome. At s + N_REF the refill takes effect as follows.
 
 - With a head h' and the tenant's tokens not negative, h' becomes the
   committed head, the clamp of the choice is kept in V_t, and the tenant is
-  listed in its class with S_t = F_t, F_t = S_t + L' x w_t^-1 (L' the head
-  length of h'), listing time s + N_REF.
+  listed in its class with S_t = max(F_t, V_c) by the rule of section 6.3
+  and F_t = S_t + L' x w_t^-1 (L' the head length of h'), listing time
+  s + N_REF.
 - With a head and negative tokens, h' becomes the committed head and the
   tenant goes to the release list in cycle s + N_REF with the release time
   computed at its last grant (section 6.9), or is listed as above when that
   time is already due.
 - Without a head and with flows listed in the tenant's flow list in cycle
   s + N_REF (flows that became ready during the refill), the tenant starts a
-  new refill with s' = s + N_REF, and the outcome of that refill counts as a
-  new backlog of the tenant (S_t = max(F_t, V_c), section 6.3).
+  new refill with s' = s + N_REF.
 - Without a head and with no listed flow, the tenant goes inactive.
+
+Every outcome tags the tenant as a new backlog, with V_c seen in cycle
+s + N_REF. A tenant that stays backlogged would keep S_t = F_t under WF2Q+,
+but the refill delay can keep a tenant with a large share of its class's
+weight from taking every grant that share calls for. Its F_t would then fall
+behind V_c without bound and its keys would leave the half range, so the
+start tag is raised to V_c instead, and such a tenant gives up the service it
+could not take.
 
 The clamp of a choice is applied to V_t at s, so tags computed for the
 tenant's flows during the refill see it. The head chosen at s is the
