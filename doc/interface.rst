@@ -286,8 +286,10 @@ status and the counters.
 3. EMPTY is clear and ``evt_len`` is outside 64 to 9,216: ERR_EVT_LEN.
 4. The flow state does not admit the event (table below): ERR_EVT_UNEXPECTED.
 
-An event that passes the checks acts on the flow as shown in the following
-table, at its visibility cycle (section 7).
+The checks are made against the state of the event's visibility cycle
+(section 7), and a dropped event sets its error bit and counts in that
+cycle. An event that passes the checks acts on the flow as shown in the
+following table, at its visibility cycle.
 
 .. list-table::
    :header-rows: 1
@@ -872,7 +874,8 @@ Outcome. At s + N_REF the refill takes effect as follows.
 - Without a head and with no listed flow, the tenant goes inactive.
 
 Every outcome tags the tenant as a new backlog, with V_c seen in cycle
-s + N_REF. A tenant that stays backlogged would keep S_t = F_t under WF2Q+,
+s + N_REF. The token bucket is not filled at an outcome, so its tokens are
+those left by the charge of the tenant's last grant. A tenant that stays backlogged would keep S_t = F_t under WF2Q+,
 but the refill delay can keep a tenant with a large share of its class's
 weight from taking every grant that share calls for. Its F_t would then fall
 behind V_c without bound and its keys would leave the half range, so the
