@@ -79,7 +79,9 @@ module nmt_fifo #(
     assign pop = out_valid && out_ready;
     assign level = level_q;
 
-    assign fetch = (stored_q != '0) &&
+    // The fetch is gated by reset, because the storage is read from the
+    // first edge and its pointers hold no value until reset has cleared them.
+    assign fetch = rst_n && (stored_q != '0) &&
         ({1'b0, buffer_level} + CREDIT_W'(fetch_q) < CREDIT_W'(BUFFER_DEPTH));
 
     // Pointers and levels
