@@ -64,10 +64,20 @@ runs in make test and is reported there without failing the run.
        initialization walk. A stale location still gives ABSENT after the
        row check, but in a four-state or gate-level simulation an EXTRACT of
        an id not pushed since reset reads an unknown location.
-   * - Release group buffers
-     - Not built. Head reports cover the first entries of the chain as the
-       engine specification defines them, but the release unit that keeps
-       the group buffers and the group-head selector does not exist yet.
+   * - Release list in the decision path
+     - nmt_release is built with its group buffers and two-stage selector and
+       passes its unit tests on a model of the list engine that keeps the
+       engine specification (test-release-*), but it is not yet instanced in
+       nmt_top. Paced flows and shaped tenants are therefore not scheduled,
+       and the top-level tests run with pacing and shaping off.
+   * - test-release-engine-group, test-release-engine-tenant
+     - Fail. With the list engine RTL, releases of a burst of one group (1,024
+       flows, or 64 tenants, due in one ns) fall behind their visibility
+       cycles after the 16 buffered entries, because the engine accepts
+       requests on one parent at about 0.045 per cycle and the unit needs a
+       DEQ_HEAD answered within 26 cycles. The same bursts pass on the engine
+       model (test-release-group, test-release-tenant). The release order is
+       never wrong, only late.
    * - Class-key lag storage
      - nmt_vtime keeps D_V + 1 class virtual times of 64 bits per class in
        flops (about 8,700 flops at D_V = 16).

@@ -1,0 +1,2 @@
+-f dv/release/lint.f
+dv/release/nmt_release_tb.sv

@@ -1,0 +1,400 @@
+// ============================================================================
+// nmt_release_core.sv : release list logic around the list engine
+// ============================================================================
+module nmt_release_core
+  import nmt_pkg::*;
+  import nmt_release_pkg::*;
+#(
+    parameter int unsigned NUM_FLOWS   = nmt_pkg::FLOWS,
+    parameter int unsigned NUM_TENANTS = nmt_pkg::TENANTS
+) (
+    nmt_release_if.unit   bus,
+    nmt_olist_if.client   list_bus
+);
+
+  localparam int unsigned FLOW_GROUPS = NUM_FLOWS / CHILDREN_PER_GROUP;
+  localparam int unsigned GROUPS = FLOW_GROUPS + 1;
+  localparam int unsigned GROUP_W = $clog2(GROUPS);
+  localparam int unsigned FLOW_GROUP_W = $clog2(FLOW_GROUPS);
+  localparam int unsigned COUNT_W = $clog2(CHILDREN_PER_GROUP + 1);
+  localparam int unsigned FILL_W = $clog2(BUFFER_DEPTH + 1);
+  localparam int unsigned HEAD_CNT_W = $clog2(RELEASE_HEAD_N + 1);
+  localparam int unsigned PUSH_REQ_W = GROUP_W + $bits(release_entry_t);
+  localparam int unsigned DEQ_REQ_W = GROUP_W + SEQ_W;
+  localparam logic [GROUP_W-1:0] TENANT_GROUP = GROUP_W'(FLOW_GROUPS);
+
+  if (FLOW_GROUPS < 2 || (1 << FLOW_GROUP_W) != FLOW_GROUPS) begin : g_size_check
+    $error("nmt_release_core: NUM_FLOWS must be a power of two of at least 2,048");
+  end
+  if (NUM_TENANTS > CHILDREN_PER_GROUP) begin : g_tenant_check
+    $error("nmt_release_core: NUM_TENANTS must not exceed one group");
+  end
+
+  logic clk;
+  logic rst_n;
+
+  assign clk   = bus.clk;
+  assign rst_n = bus.rst_n;
+
+  assign bus.init_done = list_bus.init_done;
+  assign bus.perf_engine_stall = list_bus.perf_replay || list_bus.perf_bank_stall ||
+      list_bus.perf_hazard_stall;
+
+  // Requests carry no tag and no key, and the op pulse repeats perf_push.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [RELEASE_TAG_W-1:0] engine_tag;
+  key_t                    engine_key;
+  logic                    engine_op;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign engine_tag = list_bus.rsp_tag;
+  assign engine_key = list_bus.rsp_key;
+  assign engine_op  = list_bus.perf_op;
+
+  // --------------------------------------------------------------------------
+  // Push intake
+  // --------------------------------------------------------------------------
+  logic                            push_fire;
+  logic           [   GROUP_W-1:0] push_group;
+  release_entry_t                  push_entry;
+  key_t                            stamp_q;
+  logic                            push_queue_ready;
+  logic                            merge_pending_here;
+  logic           [   GROUP_W-1:0] resp_group_q;
+
+  logic                            resp_valid_q;
+  olist_op_e                       resp_op_q;
+  // Only the stamp of an answered push is needed.
+  /* verilator lint_off UNUSEDSIGNAL */
+  release_entry_t                  resp_entry_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                            resp_head_valid_q;
+  logic           [HEAD_CNT_W-1:0] resp_head_count_q;
+  release_entry_t                  resp_head_q        [RELEASE_HEAD_N];
+
+  assign push_group = (bus.push_kind == REL_TENANT) ? TENANT_GROUP :
+      GROUP_W'(bus.push_id[FLOW_GROUP_W-1:0]);
+
+  assign push_entry.id = bus.push_id;
+  assign push_entry.rank = release_key(bus.push_time);
+  assign push_entry.key = stamp_q;
+
+  // A push waits one cycle when a head report of its group is being merged.
+  assign merge_pending_here = resp_head_valid_q && (resp_group_q == push_group);
+  assign bus.push_ready = bus.init_done && push_queue_ready && !merge_pending_here;
+  assign push_fire = bus.push_valid && bus.push_ready;
+  assign bus.perf_push = push_fire;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stamp_q <= '0;
+    end else if (push_fire) begin
+      stamp_q <= stamp_q + KEY_W'(1);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Group buffers
+  // --------------------------------------------------------------------------
+  logic                         pop_en;
+  logic           [GROUP_W-1:0] pop_group;
+  logic                         push_head;
+  logic                         merge_en;
+  release_entry_t               merge_entry   [RELEASE_HEAD_N];
+  logic           [ FILL_W-1:0] merge_count;
+  logic                         retire_en;
+  logic                         kept_valid    [OUTSIDE_SLOTS+1];
+  release_entry_t               kept_entry    [OUTSIDE_SLOTS+1];
+  logic                         head_valid    [        GROUPS];
+  release_entry_t               head_entry    [        GROUPS];
+  logic                         unknown       [        GROUPS];
+  logic           [ FILL_W-1:0] group_length  [        GROUPS];
+  logic           [COUNT_W-1:0] group_count   [        GROUPS];
+  release_entry_t               group_fence   [        GROUPS];
+
+  nmt_release_buffer #(
+      .GROUPS (GROUPS),
+      .DEPTH  (BUFFER_DEPTH),
+      .HEAD_N (RELEASE_HEAD_N),
+      .GROUP_W(GROUP_W),
+      .COUNT_W(COUNT_W),
+      .FILL_W (FILL_W)
+  ) u_buffer (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .pop_en       (pop_en),
+      .pop_group    (pop_group),
+      .push_en      (push_fire),
+      .push_group   (push_group),
+      .push_entry   (push_entry),
+      .push_head    (push_head),
+      .merge_en     (merge_en),
+      .merge_group  (resp_group_q),
+      .merge_entry  (merge_entry),
+      .merge_count  (merge_count),
+      .retire_en    (retire_en),
+      .retire_group (resp_group_q),
+      .retire_stamp (resp_entry_q.key),
+      .head_valid   (head_valid),
+      .head_entry   (head_entry),
+      .unknown      (unknown),
+      .length       (group_length),
+      .count        (group_count),
+      .fence        (group_fence),
+      .kept_valid   (kept_valid),
+      .kept_entry   (kept_entry)
+  );
+
+  // --------------------------------------------------------------------------
+  // Engine requests
+  // --------------------------------------------------------------------------
+  // Every push goes to the engine in stamp order, so its list is exact. A
+  // DEQ_HEAD removes the entry just released, and must not pass the pushes
+  // accepted up to its release.
+  logic           [                  SEQ_W-1:0] accepted_seq_q;
+  logic           [                  SEQ_W-1:0] issued_seq_q;
+  logic           [                  SEQ_W-1:0] seq_after_push;
+  logic           [                  SEQ_W-1:0] seq_gap;
+  logic                                         push_req_valid;
+  logic                                         push_req_ready;
+  logic           [             PUSH_REQ_W-1:0] push_req_data;
+
+  // The queues are sized for the worst case, so their flags are unused.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic           [$clog2(REQUEST_DEPTH+1)-1:0] push_queue_level;
+  logic                                         push_queue_full;
+  logic                                         push_queue_empty;
+  logic           [$clog2(REQUEST_DEPTH+1)-1:0] deq_queue_level;
+  logic                                         deq_queue_full;
+  logic                                         deq_queue_empty;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                         deq_in_ready;
+  logic                                         deq_req_valid;
+  logic                                         deq_req_ready;
+  logic           [              DEQ_REQ_W-1:0] deq_req_data;
+  logic           [                GROUP_W-1:0] deq_req_group;
+  logic           [                  SEQ_W-1:0] deq_req_seq;
+  logic                                         deq_eligible;
+  logic           [                GROUP_W-1:0] push_req_group;
+  release_entry_t                               push_req_entry;
+
+  assign seq_after_push = accepted_seq_q + SEQ_W'(push_fire);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      accepted_seq_q <= '0;
+      issued_seq_q   <= '0;
+    end else begin
+      accepted_seq_q <= seq_after_push;
+      if (push_req_valid && push_req_ready) begin
+        issued_seq_q <= issued_seq_q + SEQ_W'(1);
+      end
+    end
+  end
+
+  nmt_fifo_flop #(
+      .WIDTH(PUSH_REQ_W),
+      .DEPTH(REQUEST_DEPTH)
+  ) u_push_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (push_fire),
+      .in_ready (push_queue_ready),
+      .in_data  ({push_group, push_entry}),
+      .out_valid(push_req_valid),
+      .out_ready(push_req_ready),
+      .out_data (push_req_data),
+      .level    (push_queue_level),
+      .full     (push_queue_full),
+      .empty    (push_queue_empty)
+  );
+
+  nmt_fifo_flop #(
+      .WIDTH(DEQ_REQ_W),
+      .DEPTH(REQUEST_DEPTH)
+  ) u_deq_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (pop_en),
+      .in_ready (deq_in_ready),
+      .in_data  ({pop_group, seq_after_push}),
+      .out_valid(deq_req_valid),
+      .out_ready(deq_req_ready),
+      .out_data (deq_req_data),
+      .level    (deq_queue_level),
+      .full     (deq_queue_full),
+      .empty    (deq_queue_empty)
+  );
+
+  assign {push_req_group, push_req_entry} = push_req_data;
+  assign {deq_req_group, deq_req_seq}     = deq_req_data;
+
+  assign seq_gap                          = issued_seq_q - deq_req_seq;
+  assign deq_eligible                     = deq_req_valid && !seq_gap[SEQ_W-1];
+
+  assign list_bus.dec_valid               = deq_eligible || push_req_valid;
+  assign list_bus.dec_op                  = deq_eligible ? OL_DEQ_HEAD : OL_PUSH;
+  assign list_bus.dec_parent              = deq_eligible ? deq_req_group : push_req_group;
+  assign list_bus.dec_entry               = deq_eligible ? '0 : push_req_entry;
+  assign list_bus.dec_key                 = '0;
+  assign list_bus.dec_tag                 = '0;
+  assign deq_req_ready                    = deq_eligible && list_bus.dec_ready;
+  assign push_req_ready                   = !deq_eligible && push_req_valid && list_bus.dec_ready;
+
+  assign list_bus.mnt_valid               = 1'b0;
+  assign list_bus.mnt_op                  = OL_PUSH;
+  assign list_bus.mnt_parent              = '0;
+  assign list_bus.mnt_entry               = '0;
+  assign list_bus.mnt_key                 = '0;
+  assign list_bus.mnt_tag                 = '0;
+
+  // --------------------------------------------------------------------------
+  // Engine responses and head reports
+  // --------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      resp_valid_q      <= 1'b0;
+      resp_head_valid_q <= 1'b0;
+    end else begin
+      resp_valid_q      <= list_bus.rsp_valid;
+      resp_head_valid_q <= list_bus.rsp_valid && list_bus.head_valid;
+    end
+    resp_op_q         <= list_bus.rsp_op;
+    resp_group_q      <= list_bus.rsp_parent;
+    resp_entry_q      <= list_bus.rsp_entry;
+    resp_head_count_q <= list_bus.head_count;
+    resp_head_q       <= list_bus.head_entry;
+  end
+
+  // An answered push brings every outside entry kept until it into the
+  // engine, and so into this and later head reports.
+  release_entry_t fence;
+
+  assign retire_en = resp_valid_q && (resp_op_q == OL_PUSH);
+  assign fence     = group_fence[resp_group_q];
+
+  // Reported entries after the fence and not after any entry still in
+  // flight follow the buffer without a gap. Every reported entry is compared
+  // with every kept entry at once, which avoids a search for the earliest.
+  logic [RELEASE_HEAD_N-1:0] known;
+  logic [RELEASE_HEAD_N-1:0] after_fence;
+  logic [RELEASE_HEAD_N-1:0] hidden;
+  logic [RELEASE_HEAD_N-1:0] follows;
+  logic [RELEASE_HEAD_N-1:0] merge_start;
+  logic [    HEAD_CNT_W-1:0] merge_total;
+
+  always_comb begin
+    for (int unsigned i = 0; i < RELEASE_HEAD_N; i++) begin
+      known[i] = HEAD_CNT_W'(i) < resp_head_count_q;
+      after_fence[i] = known[i] && entry_before(fence, resp_head_q[i]);
+      hidden[i] = 1'b0;
+      for (int unsigned k = 0; k <= OUTSIDE_SLOTS; k++) begin
+        if (kept_valid[k] && entry_before(kept_entry[k], resp_head_q[i])) begin
+          hidden[i] = 1'b1;
+        end
+      end
+      follows[i] = after_fence[i] && !hidden[i];
+    end
+
+    // The report is sorted, so the entries after the fence are a suffix
+    merge_total = '0;
+    for (int unsigned i = 0; i < RELEASE_HEAD_N; i++) begin
+      merge_start[i] = after_fence[i] && ((i == 0) || !after_fence[(i+RELEASE_HEAD_N-1)%RELEASE_HEAD_N]);
+      if (follows[i]) begin
+        merge_total = merge_total + HEAD_CNT_W'(1);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned j = 0; j < RELEASE_HEAD_N; j++) begin
+      merge_entry[j] = '0;
+      for (int unsigned i = 0; i + j < RELEASE_HEAD_N; i++) begin
+        if (merge_start[i]) begin
+          merge_entry[j] = merge_entry[j] | resp_head_q[i+j];
+        end
+      end
+    end
+  end
+
+  assign merge_en = resp_head_valid_q &&
+      (COUNT_W'(group_length[resp_group_q]) != group_count[resp_group_q]);
+  assign merge_count = FILL_W'(merge_total);
+
+  // --------------------------------------------------------------------------
+  // Group-head selector
+  // --------------------------------------------------------------------------
+  logic           [GROUP_W-1:0] best_group;
+  // The stamp of the winner has done its work in the selector, and its
+  // valid is folded into best_due.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                         best_valid;
+  release_entry_t               best_entry;
+  time_ns_t                     time_now;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                         blocked;
+  logic                         best_due;
+  logic                         pop_room;
+  logic                         popped_q;
+  key_t                         time_key;
+
+  nmt_release_select #(
+      .GROUPS (GROUPS),
+      .GROUP_W(GROUP_W)
+  ) u_select (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .head_valid(head_valid),
+      .head_entry(head_entry),
+      .unknown   (unknown),
+      .late_valid(push_fire && push_head),
+      .late_group(push_group),
+      .late_entry(push_entry),
+      .time_key  (time_key),
+      .best_valid(best_valid),
+      .best_group(best_group),
+      .best_entry(best_entry),
+      .best_due  (best_due),
+      .blocked   (blocked)
+  );
+
+  // Entries are compared with the time base modulo 2^24. The client has
+  // already compared each push with it at full width.
+  assign time_now         = bus.time_ns;
+  assign time_key         = time_now[KEY_W-1:0];
+
+  // The selector sees a removal two cycles later, so removals are a slot
+  // apart. Every removal takes a visibility slot of its own anyway.
+  assign pop_en           = best_due && !blocked && !popped_q && pop_room && deq_in_ready;
+  assign pop_group        = best_group;
+  assign bus.perf_blocked = best_due && blocked;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      popped_q <= 1'b0;
+    end else begin
+      popped_q <= pop_en;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Visibility cycles
+  // --------------------------------------------------------------------------
+  nmt_release_timing u_timing (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .time_key (time_key),
+      .pop_room (pop_room),
+      .pop_en   (pop_en),
+      .pop_key  (best_entry.rank),
+      .pop_kind ((pop_group == TENANT_GROUP) ? REL_TENANT : REL_FLOW),
+      .pop_id   (best_entry.id),
+      .rel_valid(bus.rel_valid),
+      .rel_kind (bus.rel_kind),
+      .rel_id   (bus.rel_id),
+      .rel_late (bus.perf_late)
+  );
+
+  assign bus.perf_release = bus.rel_valid;
+
+endmodule

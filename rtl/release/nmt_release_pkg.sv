@@ -1,0 +1,71 @@
+// ============================================================================
+// nmt_release_pkg.sv : release list widths, sizes and order
+// ============================================================================
+package nmt_release_pkg;
+  import nmt_pkg::*;
+
+  // --------------------------------------------------------------------------
+  // Timing
+  // --------------------------------------------------------------------------
+  // A release is presented RELEASE_LEAD cycles before its visibility cycle.
+  localparam int unsigned RELEASE_LEAD = 4;
+  localparam int unsigned CYCLE_W = 16;
+  localparam int unsigned DUE_HISTORY = 16;
+
+  // --------------------------------------------------------------------------
+  // Group buffers and engine
+  // --------------------------------------------------------------------------
+  localparam int unsigned BUFFER_DEPTH = 16;
+  localparam int unsigned RELEASE_HEAD_N = 16;
+  localparam int unsigned SELECT_BLOCK = 8;
+  localparam int unsigned OUTSIDE_SLOTS = 4;
+  localparam int unsigned REQUEST_DEPTH = 32;
+  localparam int unsigned OUTPUT_DEPTH = 8;
+  localparam int unsigned SEQ_W = 8;
+  localparam int unsigned RELEASE_TAG_W = 2;
+
+  // --------------------------------------------------------------------------
+  // Releases
+  // --------------------------------------------------------------------------
+  localparam int unsigned RELEASE_TIME_W = TIME_NS_W + RELEASE_FRAC_W;
+
+  typedef logic [RELEASE_TIME_W-1:0] release_time_t;
+  typedef logic [CYCLE_W-1:0] cycle_t;
+
+  typedef enum logic {
+    REL_FLOW   = 1'b0,
+    REL_TENANT = 1'b1
+  } release_kind_e;
+
+  // A listed entry keeps the release key in the rank field and the arrival
+  // stamp in the eligibility field.
+  typedef olist_entry_t release_entry_t;
+
+  // Whole ns rounded up, modulo 2^24
+  function automatic key_t release_key(input release_time_t release_time);
+    logic [TIME_NS_W-1:0] whole;
+    whole = release_time[RELEASE_TIME_W-1:RELEASE_FRAC_W];
+    if (release_time[RELEASE_FRAC_W-1:0] != '0) begin
+      whole = whole + TIME_NS_W'(1);
+    end
+    return whole[KEY_W-1:0];
+  endfunction
+
+  // List order: key first, then stamp, both wrap-safe. The id takes no part.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic entry_before(input release_entry_t a, input release_entry_t b);
+    if (a.rank != b.rank) begin
+      return key_lt(a.rank, b.rank);
+    end
+    return key_lt(a.key, b.key);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Wrap-safe cycle compare, a precedes or equals b
+  function automatic logic cycle_le(input cycle_t a, input cycle_t b);
+    cycle_t diff;
+    diff = b - a;
+    return !diff[CYCLE_W-1];
+  endfunction
+
+endpackage
