@@ -6,8 +6,32 @@
 // Package constants serve every unit, so each build leaves some unused.
 lint_off -rule UNUSEDPARAM -file "*/nmt_pkg.sv"
 
-// The scheduling units that take events and grant backpressure
-// and use the time base are not built yet, so the top leaves these unread.
-lint_off -rule UNUSEDSIGNAL -file "*/nmt_top.sv" -match "*evt_*"
-lint_off -rule UNUSEDSIGNAL -file "*/nmt_top.sv" -match "*gnt_ready*"
-lint_off -rule UNUSEDSIGNAL -file "*/nmt_csr_if.sv" -match "*time_*"
+// The release list is not in the top yet, so its flow table port is tied off
+// and its phase and walk outputs are unread.
+lint_off -rule UNUSEDSIGNAL -file "*/nmt_flowtab_rel_if.sv"
+
+// The scheduler never reads a flow record through the command port, and
+// walks no tenant flow list, so these responses are unread.
+lint_off -rule UNUSEDSIGNAL -file "*/nmt_flowtab_cmd_if.sv" -match "*read_rsp_*"
+lint_off -rule UNUSEDSIGNAL -file "*/nmt_flowtab_cmd_if.sv" -match "*link_rsp_head*"
+lint_off -rule UNUSEDSIGNAL -file "*/nmt_flowtab_cmd_if.sv" -match "*link_rsp_next*"
+
+// Events keep their own length, and a refill knows its tenant, so these
+// flow table fields are unread.
+lint_off -rule UNUSEDSIGNAL -file "*/nmt_flowtab_evt_if.sv" -match "*lookup_rsp_len*"
+
+// Keys of responses that the scheduler takes as full tags, and list outputs
+// that serve only the release list (head reports) or no counter yet.
+lint_off -rule UNUSEDSIGNAL -file "*/nmt_vtime_if.sv" -match "*rsp_finish_key*"
+lint_off -rule UNUSEDSIGNAL -file "*/nmt_shaper_if.sv" -match "*rsp_release_key*"
+lint_off -rule UNUSEDSIGNAL -file "*/nmt_olist_if.sv" -match "*head_*"
+lint_off -rule UNUSEDSIGNAL -file "*/nmt_olist_if.sv" -match "*perf_op*"
+lint_off -rule UNUSEDSIGNAL -file "*/nmt_olist_if.sv" -match "*perf_hazard_stall*"
+lint_off -rule UNUSEDSIGNAL -file "*/nmt_olist_if.sv" -match "*rsp_tag*"
+
+// A class decision takes only the tenant id from the tenant list, because the
+// scheduler keeps the tenant's tags in its own table.
+lint_off -rule UNUSEDSIGNAL -file "*/nmt_olist_if.sv" -match "*rsp_entry*"
+
+// A list key is a slice of a stored tag, so the other tag bits are unread.
+lint_off -rule UNUSEDSIGNAL -file "*/nmt_sched_pkg.sv" -match "*tag*"

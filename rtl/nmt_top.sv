@@ -62,17 +62,13 @@ module nmt_top
   // --------------------------------------------------------------------------
   // Initialization walk
   // --------------------------------------------------------------------------
-  // No unit in the top holds state that needs a walk yet, so the walk ends
-  // in the first cycle after reset.
-  logic init_done_q;
+  // The walk ends when every unit has cleared its state.
+  logic sched_init_done;
+  logic flowtab_init_done;
+  logic ctl_init_done;
+  logic init_done;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      init_done_q <= 1'b0;
-    end else begin
-      init_done_q <= 1'b1;
-    end
-  end
+  assign init_done = sched_init_done && flowtab_init_done && ctl_init_done;
 
   // --------------------------------------------------------------------------
   // Register port
@@ -143,50 +139,199 @@ module nmt_top
     assign root_bus.class_inflight_limit[class_index] = csr_bus.class_inflight_limit[class_index];
   end
 
-  // Completions
-  assign cpl_ready             = rst_n && init_done_q;
-  assign root_bus.cpl_valid    = cpl_valid && cpl_ready;
-  assign root_bus.cpl_class    = cpl_class;
-  assign root_bus.cpl_bytes    = cpl_bytes;
+  // --------------------------------------------------------------------------
+  // Unit interfaces
+  // --------------------------------------------------------------------------
+  localparam int unsigned FLOW_POOL = 2 * NUM_FLOWS / SUBLIST_ENTRIES + NUM_TENANTS;
+  localparam int unsigned TENANT_POOL = 2 * NUM_TENANTS / SUBLIST_ENTRIES + CLASSES;
+  localparam int unsigned LIST_TAG_W = 1;
+  localparam int unsigned LIST_HEAD_N = 1;
+
+  nmt_evt_if evt_bus ();
+  nmt_ctl_if ctl_bus ();
+  nmt_flowtab_evt_if ft_evt_bus ();
+  nmt_flowtab_sched_if ft_sched_bus ();
+  nmt_flowtab_rel_if ft_rel_bus ();
+  nmt_flowtab_cmd_if ft_cmd_bus ();
+
+  nmt_vtime_if #(
+      .CTX_W(nmt_sched_pkg::CTX_W)
+  ) vtime_bus (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  nmt_shaper_if #(
+      .CTX_W(nmt_sched_pkg::CTX_W)
+  ) shaper_bus (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  nmt_olist_if #(
+      .PARENT_W(TENANT_ID_W),
+      .TAG_W   (LIST_TAG_W),
+      .HEAD_N  (LIST_HEAD_N)
+  ) flow_list (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  nmt_olist_if #(
+      .PARENT_W(CLASS_ID_W),
+      .TAG_W   (LIST_TAG_W),
+      .HEAD_N  (LIST_HEAD_N)
+  ) tenant_list (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
   // --------------------------------------------------------------------------
-  // Main path not yet built
+  // Events, grants and completions
   // --------------------------------------------------------------------------
-  // Until the scheduling units are instanced, the event and grant ports
-  // accept nothing, no tenant is listed and commands stay queued.
-  assign csr_bus.init_done     = init_done_q;
-  assign csr_bus.cmd_ready     = 1'b0;
-  assign csr_bus.result_valid  = 1'b0;
-  assign csr_bus.result        = '0;
-  assign csr_bus.result_time   = '0;
-  assign csr_bus.class_alarm   = '0;
-  assign root_bus.class_listed = '0;
-  assign root_bus.dec_valid    = 1'b0;
-  assign root_bus.charge_valid = 1'b0;
-  assign root_bus.charge_len   = '0;
+  nmt_evt u_evt (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .init_done(init_done),
+      .evt_valid(evt_valid),
+      .evt_ready(evt_ready),
+      .evt_flow (evt_flow),
+      .evt_len  (evt_len),
+      .evt_flags(evt_flags),
+      .gnt_valid(gnt_valid),
+      .gnt_ready(gnt_ready),
+      .gnt_flow (gnt_flow),
+      .gnt_class(gnt_class),
+      .gnt_len  (gnt_len),
+      .gnt_time (gnt_time),
+      .cpl_valid(cpl_valid),
+      .cpl_ready(cpl_ready),
+      .cpl_class(cpl_class),
+      .cpl_bytes(cpl_bytes),
+      .sched    (evt_bus.evt),
+      .root     (root_bus.evt)
+  );
+
+  // --------------------------------------------------------------------------
+  // Scheduler
+  // --------------------------------------------------------------------------
+  logic [ERR_W-1:0] sched_errors;
+
+  nmt_sched #(
+      .NUM_FLOWS  (NUM_FLOWS),
+      .NUM_TENANTS(NUM_TENANTS)
+  ) u_sched (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .evq          (evt_bus.sched),
+      .root         (root_bus.sched),
+      .ctl          (ctl_bus.sched),
+      .regs         (csr_bus.monitor),
+      .ft_evt       (ft_evt_bus.client),
+      .ft_sched     (ft_sched_bus.client),
+      .ft_cmd       (ft_cmd_bus.client),
+      .vt           (vtime_bus.client),
+      .sh           (shaper_bus.client),
+      .flows        (flow_list.client),
+      .tenants      (tenant_list.client),
+      .init_done    (sched_init_done),
+      .error_event  (sched_errors),
+      .event_dropped(csr_bus.event_dropped),
+      .grant        (csr_bus.grant),
+      .grant_class  (csr_bus.grant_class),
+      .grant_len    (csr_bus.grant_len)
+  );
+
+  // --------------------------------------------------------------------------
+  // Flow table, tags, shaper and lists
+  // --------------------------------------------------------------------------
+  nmt_flowtab #(
+      .NUM_FLOWS  (NUM_FLOWS),
+      .NUM_TENANTS(NUM_TENANTS)
+  ) u_flowtab (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .evt      (ft_evt_bus.store),
+      .sched    (ft_sched_bus.store),
+      .rel      (ft_rel_bus.store),
+      .cmd      (ft_cmd_bus.store),
+      .init_done(flowtab_init_done)
+  );
+
+  // The release list is not in the top, so its flow table port stays idle.
+  assign ft_rel_bus.release_valid  = 1'b0;
+  assign ft_rel_bus.release_flow   = '0;
+  assign ft_rel_bus.release_status = '0;
+
+  nmt_vtime #(
+      .NUM_TENANTS(NUM_TENANTS),
+      .CTX_W      (nmt_sched_pkg::CTX_W)
+  ) u_vtime (
+      .vt(vtime_bus.unit)
+  );
+
+  nmt_shaper #(
+      .NUM_TENANTS(NUM_TENANTS),
+      .CTX_W      (nmt_sched_pkg::CTX_W)
+  ) u_shaper (
+      .sh(shaper_bus.unit)
+  );
+
+  nmt_olist #(
+      .PARENTS  (NUM_TENANTS),
+      .POOL_SIZE(FLOW_POOL),
+      .LOC_DEPTH(NUM_FLOWS),
+      .PARENT_W (TENANT_ID_W),
+      .TAG_W    (LIST_TAG_W),
+      .HEAD_N   (LIST_HEAD_N)
+  ) u_flow_list (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .bus  (flow_list.engine)
+  );
+
+  nmt_olist #(
+      .PARENTS   (CLASSES),
+      .POOL_SIZE (TENANT_POOL),
+      .LOC_DEPTH (NUM_TENANTS),
+      .DESC_FLOPS(1'b1),
+      .PARENT_W  (CLASS_ID_W),
+      .TAG_W     (LIST_TAG_W),
+      .HEAD_N    (LIST_HEAD_N)
+  ) u_tenant_list (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .bus  (tenant_list.engine)
+  );
+
+  // --------------------------------------------------------------------------
+  // Commands
+  // --------------------------------------------------------------------------
+  logic [ERR_W-1:0] ctl_errors;
+
+  nmt_ctl #(
+      .NUM_FLOWS  (NUM_FLOWS),
+      .NUM_TENANTS(NUM_TENANTS)
+  ) u_ctl (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .csr        (csr_bus.ctl),
+      .ctl        (ctl_bus.ctl),
+      .root       (root_bus.ctl),
+      .init_done  (ctl_init_done),
+      .error_event(ctl_errors)
+  );
+
+  // --------------------------------------------------------------------------
+  // Status, errors and performance events
+  // --------------------------------------------------------------------------
+  assign csr_bus.init_done  = init_done;
+  assign csr_bus.replay     = {1'b0, tenant_list.perf_replay, flow_list.perf_replay};
+  assign csr_bus.bank_stall = {1'b0, tenant_list.perf_bank_stall, flow_list.perf_bank_stall};
 
   always_comb begin
-    csr_bus.error_event                    = '0;
+    csr_bus.error_event                    = sched_errors | ctl_errors;
     csr_bus.error_event[ERR_CPL_UNDERFLOW] = root_bus.cpl_underflow;
   end
-
-  assign csr_bus.grant           = 1'b0;
-  assign csr_bus.grant_class     = '0;
-  assign csr_bus.grant_len       = '0;
-  assign csr_bus.replay          = '0;
-  assign csr_bus.bank_stall      = '0;
-  assign csr_bus.event_dropped   = 1'b0;
-  assign csr_bus.command_refused = 1'b0;
-
-  for (genvar class_index = 0; class_index < CLASSES; class_index++) begin : g_class_sum
-    assign csr_bus.class_weight_sum[class_index] = '0;
-  end
-
-  assign evt_ready = 1'b0;
-  assign gnt_valid = 1'b0;
-  assign gnt_flow  = '0;
-  assign gnt_class = '0;
-  assign gnt_len   = '0;
-  assign gnt_time  = '0;
 
 endmodule

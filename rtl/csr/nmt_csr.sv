@@ -447,6 +447,7 @@ module nmt_csr
       .cmd_level       (cmd_level),
       .next_seq        (next_seq),
       .busy            (cmd_busy),
+      .accepted        (csr.cmd_accepted),
       .init_done       (csr.init_done),
       .cmd_valid       (csr.cmd_valid),
       .cmd_ready       (csr.cmd_ready),

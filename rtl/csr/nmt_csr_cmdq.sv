@@ -27,6 +27,7 @@ module nmt_csr_cmdq
     output logic                                     busy,
 
     // Unit side
+    output logic                           accepted,
     input  logic                           init_done,
     output logic                           cmd_valid,
     input  logic                           cmd_ready,
@@ -64,6 +65,16 @@ module nmt_csr_cmdq
   assign overflow = push && !cmd_in_ready;
   assign cmd_push = push && cmd_in_ready;
   assign cmd_pop  = cmd_valid && cmd_ready;
+
+  // A pushed command is at the FIFO output side from the next cycle, its
+  // acceptance cycle.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      accepted <= 1'b0;
+    end else begin
+      accepted <= cmd_push;
+    end
+  end
 
   nmt_fifo_flop #(
       .WIDTH(CMD_W),

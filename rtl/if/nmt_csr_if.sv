@@ -22,7 +22,12 @@ interface nmt_csr_if #(
   logic        [            31:0] class_age_limit     [CLASSES];
   sigma_t                         class_sigma         [CLASSES];
 
-  // Command queue output
+  // Command queue output, and a pulse in each command's acceptance cycle.
+  // Only the sequencer reads the pulse, so a register-file build without
+  // one leaves it unread.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                           cmd_accepted;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                           cmd_valid;
   logic                           cmd_ready;
   cmd_op_e                        cmd_opcode;
@@ -62,6 +67,7 @@ interface nmt_csr_if #(
       output class_inflight_limit,
       output class_age_limit,
       output class_sigma,
+      output cmd_accepted,
       output cmd_valid,
       input cmd_ready,
       output cmd_opcode,
@@ -94,6 +100,7 @@ interface nmt_csr_if #(
       input class_inflight_limit,
       input class_age_limit,
       input class_sigma,
+      input cmd_accepted,
       input cmd_valid,
       output cmd_ready,
       input cmd_opcode,
@@ -115,6 +122,24 @@ interface nmt_csr_if #(
       output command_refused
   );
 
+  modport ctl(
+      input time_now,
+      input class_age_limit,
+      input class_sigma,
+      input cmd_accepted,
+      input cmd_valid,
+      output cmd_ready,
+      input cmd_opcode,
+      input cmd_args,
+      output result_valid,
+      output result,
+      output result_time,
+      input init_done,
+      output class_weight_sum,
+      output class_alarm,
+      output command_refused
+  );
+
   modport monitor(
       input enable,
       input time_now,
@@ -126,6 +151,7 @@ interface nmt_csr_if #(
       input class_inflight_limit,
       input class_age_limit,
       input class_sigma,
+      input cmd_accepted,
       input cmd_valid,
       input cmd_ready,
       input cmd_opcode,

@@ -233,10 +233,10 @@ module nmt_olist
       .FLOPS(DESC_FLOPS)
   ) u_desc (
       .clk    (clk),
-      .rd_en  (desc_rd_en),
+      .rd_en  (desc_rd_en && rst_n),
       .rd_addr(desc_rd_addr),
       .rd_data(desc_rd_data),
-      .wr_en  (desc_wr_en),
+      .wr_en  (desc_wr_en && rst_n),
       .wr_addr(desc_wr_addr),
       .wr_data(desc_wr_data)
   );
@@ -257,10 +257,10 @@ module nmt_olist
         .DEPTH(LOC_RAM_DEPTH)
     ) u_loc (
         .clk    (clk),
-        .rd_en  (pipe[ST_DESC_READ].valid),
+        .rd_en  (pipe[ST_DESC_READ].valid && rst_n),
         .rd_addr(LOC_ADDR_W'(pipe[ST_DESC_READ].entry.id)),
         .rd_data(loc_rd_data),
-        .wr_en  (loc_wr_en),
+        .wr_en  (loc_wr_en && rst_n),
         .wr_addr(loc_wr_addr),
         .wr_data(loc_wr_data)
     );
@@ -422,16 +422,18 @@ module nmt_olist
   logic [ROW_ADDR_W-1:0] bank_wr_addr[BANKS];
   row_t                  bank_wr_data[BANKS];
 
+  // Every RAM port is gated by reset, because the pipeline flops that drive
+  // them hold no value until the first reset edge has cleared them.
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     nmt_ram_1r1w #(
         .WIDTH($bits(row_t)),
         .DEPTH(ROW_DEPTH)
     ) u_rows (
         .clk    (clk),
-        .rd_en  (bank_rd_en[bank]),
+        .rd_en  (bank_rd_en[bank] && rst_n),
         .rd_addr(bank_rd_addr[bank]),
         .rd_data(bank_rd_data[bank]),
-        .wr_en  (bank_wr_en[bank]),
+        .wr_en  (bank_wr_en[bank] && rst_n),
         .wr_addr(bank_wr_addr[bank]),
         .wr_data(bank_wr_data[bank])
     );

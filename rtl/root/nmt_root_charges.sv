@@ -44,11 +44,11 @@ module nmt_root_charges
   // --------------------------------------------------------------------------
   // Stage k holds the decision or completion of k + 1 cycles ago. A charge
   // lands N_VIS cycles after its decision. The length of a decision is taken
-  // from the length queue TAKE_STAGE cycles after the decision, so it must be
-  // delivered one cycle before that at the latest.
+  // in the cycle its decision reaches COUNT_STAGE, from the length queue or
+  // straight from charge_len when the queue is empty, so it may arrive as late
+  // as N_VIS - 2 cycles after the decision.
   localparam int unsigned BUCKET_STAGE = N_VIS - 2;
   localparam int unsigned COUNT_STAGE = N_VIS - 3;
-  localparam int unsigned TAKE_STAGE = N_VIS - 4;
   localparam int unsigned DEC_STAGES = BUCKET_STAGE + 1;
   localparam int unsigned CPL_STAGES = COUNT_STAGE + 1;
   localparam int unsigned LENGTH_DEPTH = N_VIS;
@@ -68,13 +68,17 @@ module nmt_root_charges
   // --------------------------------------------------------------------------
   // Length queue
   // --------------------------------------------------------------------------
-  charge_t dec_line     [DEC_STAGES];
+  charge_t dec_line      [DEC_STAGES];
   logic    length_ready;
   logic    length_valid;
   len_t    length_head;
   logic    length_take;
+  logic    length_bypass;
+  len_t    length_taken;
 
-  assign length_take = dec_line[TAKE_STAGE-1].valid;
+  assign length_take   = dec_line[COUNT_STAGE].valid;
+  assign length_bypass = length_take && !length_valid;
+  assign length_taken  = length_valid ? length_head : charge_len;
 
   nmt_fifo_flop #(
       .WIDTH($bits(len_t)),
@@ -82,7 +86,7 @@ module nmt_root_charges
   ) u_lengths (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (charge_valid),
+      .in_valid (charge_valid && !length_bypass),
       .in_ready (length_ready),
       .in_data  (charge_len),
       .out_valid(length_valid),
@@ -93,8 +97,8 @@ module nmt_root_charges
       .empty    (length_empty)
   );
 
-  assign length_missing  = length_take && !length_valid;
-  assign length_overflow = charge_valid && !length_ready;
+  assign length_missing  = length_bypass && !charge_valid;
+  assign length_overflow = charge_valid && !length_bypass && !length_ready;
 
   // --------------------------------------------------------------------------
   // Decision line
@@ -109,7 +113,7 @@ module nmt_root_charges
       for (int unsigned stage = 1; stage < DEC_STAGES; stage++) begin
         dec_line[stage] <= dec_line[stage-1];
       end
-      dec_line[TAKE_STAGE].len <= length_head;
+      dec_line[COUNT_STAGE+1].len <= length_taken;
     end
   end
 
@@ -118,7 +122,7 @@ module nmt_root_charges
   assign bucket_len    = dec_line[BUCKET_STAGE].len;
   assign count_charge  = dec_line[COUNT_STAGE].valid;
   assign count_class   = dec_line[COUNT_STAGE].index;
-  assign count_len     = dec_line[COUNT_STAGE].len;
+  assign count_len     = length_taken;
 
   // --------------------------------------------------------------------------
   // Completion line

@@ -1,0 +1,243 @@
+// ============================================================================
+// nmt_sched_chk.sv : scheduler sequencer assertions
+// ============================================================================
+module nmt_sched_chk
+  import nmt_pkg::*;
+  import nmt_shaper_pkg::*;
+  import nmt_sched_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic init_done,
+
+    // Sequencer
+    input logic                  idle,
+    input logic                  take_decision,
+    input logic                  take_command,
+    input logic                  caught_up,
+    input logic                  apply_valid,
+    input logic                  apply_hold,
+    input cmd_op_e               apply_op,
+    input inv_rate_t             apply_pace_inv_rate,
+    input logic                  configure_same_class,
+    input logic                  deferral_taken,
+    input logic                  event_coalesced,
+    input logic      [ERR_W-1:0] error_event,
+
+    // Outcome queue
+    input logic       outcome_push,
+    input logic       outcome_in_ready,
+    input logic       outcome_full,
+    input logic       outcome_empty,
+    input logic       outcome_valid,
+    input logic       command_full,
+    input logic [2:0] command_level,
+    input logic       command_empty,
+
+    // Units
+    input logic          tenants_dec_valid,
+    input logic          tenants_dec_ready,
+    input logic          class_result,
+    input olist_status_e tenants_rsp_status,
+    input entry_id_t     tenants_rsp_id,
+    input logic          flows_rsp_valid,
+    input olist_op_e     flows_rsp_op,
+    input olist_status_e flows_rsp_status,
+    input logic          vt_req_valid,
+    input logic          vt_req_ready,
+    input logic          sh_req_valid,
+    input logic          sh_req_ready,
+    input logic          sh_rsp_valid,
+    input shaper_op_e    sh_rsp_op,
+    input logic          sh_rsp_wait,
+    input logic          grant_push,
+    input logic          grant_room,
+    input logic          phase_evt,
+    input logic          phase_sched,
+    input logic          phase_cmd,
+    input logic          ft_sched_init_done,
+    input logic          ft_cmd_init_done,
+    input logic          refill_rsp_valid,
+    input tenant_id_t    refill_rsp_tenant,
+    input tenant_id_t    tenant,
+    input logic          lookup_rsp_valid,
+    input logic          rekey_rsp_valid
+);
+
+  // --------------------------------------------------------------------------
+  // Logical order
+  // --------------------------------------------------------------------------
+  a_decision_caught_up :
+  assert property (@(posedge clk) disable iff (!rst_n) take_decision |-> idle && caught_up)
+  else $error("decision issued with an input still waiting");
+
+  a_one_job :
+  assert property (@(posedge clk) disable iff (!rst_n) !(take_decision && take_command))
+  else $error("command and decision started in one cycle");
+
+  a_hold_in_walk :
+  assert property (@(posedge clk) disable iff (!rst_n) !init_done |-> apply_hold)
+  else $error("command effect offered a slot during the walk");
+
+  a_command_room :
+  assert property (@(posedge clk) disable iff (!rst_n) command_full |-> apply_hold)
+  else $error("command effect taken with the effect queue full");
+
+  // The class DEQ of a decision is issued in its decision cycle and must be
+  // taken there, because the root has already charged that cycle.
+  a_class_request_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) take_decision |-> tenants_dec_valid &&
+      tenants_dec_ready)
+  else $error("tenant list did not take the class request in the decision cycle");
+
+  a_class_result :
+  assert property (@(posedge clk) disable iff (!rst_n) class_result |-> tenants_rsp_status == OLS_OK)
+  else
+    $error(
+        "class request on a listed class found no tenant (status %0d, id %0d)",
+        tenants_rsp_status,
+        tenants_rsp_id
+    );
+
+  a_list_room :
+  assert property (@(posedge clk) disable iff (!rst_n) flows_rsp_valid && flows_rsp_op == OL_PUSH |->
+      flows_rsp_status == OLS_OK)
+  else $error("flow list refused a push (status %0d)", flows_rsp_status);
+
+  // --------------------------------------------------------------------------
+  // Queues and unit handshakes
+  // --------------------------------------------------------------------------
+  a_outcome_room :
+  assert property (@(posedge clk) disable iff (!rst_n) outcome_push |-> outcome_in_ready)
+  else $error("refill outcome queue overflow");
+
+  a_command_flags :
+  assert property (@(posedge clk) disable iff (!rst_n) command_empty == (command_level == '0))
+  else $error("command effect queue flags disagree");
+
+  a_outcome_flags :
+  assert property (@(posedge clk) disable iff (!rst_n) !(outcome_full && outcome_empty) &&
+      (outcome_valid == !outcome_empty))
+  else $error("refill outcome queue flags disagree");
+
+  a_vtime_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) vt_req_valid |-> vt_req_ready)
+  else $error("tag unit request not taken");
+
+  a_shaper_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) sh_req_valid |-> sh_req_ready)
+  else $error("shaper request not taken");
+
+  a_grant_room :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_push |-> grant_room)
+  else $error("grant written with the grant FIFO full");
+
+  a_phases :
+  assert property (@(posedge clk) disable iff (!rst_n) phase_evt == phase_sched &&
+      phase_evt == phase_cmd)
+  else $error("flow table ports disagree on the slot phase");
+
+  a_flowtab_walk :
+  assert property (@(posedge clk) disable iff (!rst_n) init_done |-> ft_sched_init_done &&
+      ft_cmd_init_done)
+  else $error("scheduler walk ended before the flow table walk");
+
+  a_refill_tenant :
+  assert property (@(posedge clk) disable iff (!rst_n) refill_rsp_valid |-> refill_rsp_tenant == tenant)
+  else $error("refill head of tenant %0d belongs to tenant %0d", tenant, refill_rsp_tenant);
+
+  a_event_reads :
+  assert property (@(posedge clk) disable iff (!rst_n) lookup_rsp_valid |-> rekey_rsp_valid)
+  else $error("event lookup returned without its tags");
+
+  a_one_event_error :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(error_event))
+  else $error("one event raised several errors %b", error_event);
+
+  // --------------------------------------------------------------------------
+  // Features outside this build
+  // --------------------------------------------------------------------------
+  // Paced flows and tenants with negative tokens need the release list, and a
+  // configured tenant keeps its class until the rebase is built.
+  a_unpaced :
+  assert property (@(posedge clk) disable iff (!rst_n) apply_valid && !apply_hold &&
+      apply_op == CMD_ADD_FLOW |-> apply_pace_inv_rate == '0)
+  else $error("paced flow added; pacing needs the release list");
+
+  a_tokens :
+  assert property (@(posedge clk) disable iff (!rst_n) sh_rsp_valid && sh_rsp_op == SH_FILL |->
+      !sh_rsp_wait)
+  else $error("tenant tokens negative; shaping needs the release list");
+
+  a_same_class :
+  assert property (@(posedge clk) disable iff (!rst_n) configure_same_class)
+  else $error("configured tenant moved to another class; the class rebase is not built");
+
+  // --------------------------------------------------------------------------
+  // Coverage
+  // --------------------------------------------------------------------------
+  c_deferral :
+  cover property (@(posedge clk) disable iff (!rst_n) deferral_taken);
+
+  c_coalesced :
+  cover property (@(posedge clk) disable iff (!rst_n) event_coalesced);
+
+  c_decision_held :
+  cover property (@(posedge clk) disable iff (!rst_n) idle && !caught_up);
+
+endmodule
+
+`ifndef SYNTHESIS
+bind nmt_sched nmt_sched_chk u_sched_chk (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .init_done           (init_done),
+    .idle                (idle),
+    .take_decision       (take_decision),
+    .take_command        (take_command),
+    .caught_up           (caught_up),
+    .apply_valid         (ctl.apply_valid),
+    .apply_hold          (ctl.apply_hold),
+    .apply_op            (ctl.apply_op),
+    .apply_pace_inv_rate (ctl.apply_pace_inv_rate),
+    .configure_same_class(configure_same_class),
+    .deferral_taken      (deferral_taken),
+    .event_coalesced     (event_coalesced && state_q == SQ_EV_CLASSIFY),
+    .error_event         (error_event),
+    .outcome_push        (outcome_push),
+    .outcome_in_ready    (outcome_in_ready),
+    .outcome_full        (outcome_full),
+    .outcome_empty       (outcome_empty),
+    .outcome_valid       (outcome_valid),
+    .command_full        (command_full),
+    .command_level       (command_level),
+    .command_empty       (command_empty),
+    .tenants_dec_valid   (tenants.dec_valid),
+    .tenants_dec_ready   (tenants.dec_ready),
+    .class_result        (class_result),
+    .tenants_rsp_status  (tenants.rsp_status),
+    .tenants_rsp_id      (tenants.rsp_entry.id),
+    .flows_rsp_valid     (flows.rsp_valid),
+    .flows_rsp_op        (flows.rsp_op),
+    .flows_rsp_status    (flows.rsp_status),
+    .vt_req_valid        (vt.req_valid),
+    .vt_req_ready        (vt.req_ready),
+    .sh_req_valid        (sh.req_valid),
+    .sh_req_ready        (sh.req_ready),
+    .sh_rsp_valid        (sh.rsp_valid),
+    .sh_rsp_op           (sh.rsp_op),
+    .sh_rsp_wait         (sh.rsp_wait),
+    .grant_push          (evq.grant_push),
+    .grant_room          (evq.grant_room),
+    .phase_evt           (ft_evt.phase),
+    .phase_sched         (ft_sched.phase),
+    .phase_cmd           (ft_cmd.phase),
+    .ft_sched_init_done  (ft_sched.init_done),
+    .ft_cmd_init_done    (ft_cmd.init_done),
+    .refill_rsp_valid    (ft_sched.refill_rsp_valid),
+    .refill_rsp_tenant   (ft_sched.refill_rsp_tenant),
+    .tenant              (tenant_q),
+    .lookup_rsp_valid    (ft_evt.lookup_rsp_valid),
+    .rekey_rsp_valid     (ft_evt.rekey_rsp_valid)
+);
+`endif

@@ -1,0 +1,1194 @@
+// ============================================================================
+// nmt_sched.sv : decisions, refills and command effects in logical order
+// ============================================================================
+module nmt_sched
+  import nmt_pkg::*;
+  import nmt_flowtab_pkg::flow_status_t;
+  import nmt_flowtab_pkg::flow_tags_t;
+  import nmt_flowtab_pkg::PHASE_0;
+  import nmt_flowtab_pkg::PHASE_1;
+  import nmt_flowtab_pkg::LINK_ADD;
+  import nmt_vtime_pkg::*;
+  import nmt_shaper_pkg::*;
+  import nmt_sched_pkg::*;
+#(
+    parameter int unsigned NUM_FLOWS     = FLOWS,
+    parameter int unsigned NUM_TENANTS   = TENANTS,
+    parameter int unsigned OUTCOME_DEPTH = 128,
+    parameter int unsigned COMMAND_DEPTH = 4
+) (
+    input logic clk,
+    input logic rst_n,
+
+    nmt_evt_if.sched            evq,
+    nmt_root_if.sched           root,
+    nmt_ctl_if.sched            ctl,
+    nmt_csr_if.monitor          regs,
+    nmt_flowtab_evt_if.client   ft_evt,
+    nmt_flowtab_sched_if.client ft_sched,
+    nmt_flowtab_cmd_if.client   ft_cmd,
+    nmt_vtime_if.client         vt,
+    nmt_shaper_if.client        sh,
+    nmt_olist_if.client         flows,
+    nmt_olist_if.client         tenants,
+
+    // Walk end of every unit behind the scheduler
+    output logic init_done,
+
+    // Event errors and counter pulses
+    output logic      [ERR_W-1:0] error_event,
+    output logic                  event_dropped,
+    output logic                  grant,
+    output class_id_t             grant_class,
+    output len_t                  grant_len
+);
+
+  localparam int unsigned TENANT_ADDR_W = $clog2(NUM_TENANTS);
+  localparam int unsigned OUTCOME_W = $bits(outcome_t);
+  localparam int unsigned COMMAND_W = $bits(queued_command_t);
+  localparam int unsigned LEVEL_W = $clog2(OUTCOME_DEPTH + 1);
+  localparam int unsigned CLASS_COUNT_W = TENANT_ID_W + 1;
+  localparam int unsigned PACE_SHIFT_W = RELEASE_FRAC_W - TIME_FRAC_W;
+  localparam int unsigned SHORT_FRAME_SHIFT = 6;
+
+  typedef logic [TENANT_ADDR_W-1:0] tenant_addr_t;
+  typedef logic [CLASS_COUNT_W-1:0] class_count_t;
+
+  // --------------------------------------------------------------------------
+  // Sequencer states
+  // --------------------------------------------------------------------------
+  typedef enum logic [5:0] {
+    SQ_IDLE,
+    SQ_CMD_READ,
+    SQ_CMD_VTIME,
+    SQ_CMD_FLOW,
+    SQ_CMD_LINK,
+    SQ_EV_LOOKUP,
+    SQ_EV_RECORD,
+    SQ_EV_TENANT,
+    SQ_EV_CLASSIFY,
+    SQ_EV_TAG,
+    SQ_EV_WRITE,
+    SQ_EV_IDLE,
+    SQ_EV_PUSH,
+    SQ_ACT_TAG,
+    SQ_ACT_PUSH,
+    SQ_OC_TENANT,
+    SQ_OC_CHOOSE,
+    SQ_DC_RESULT,
+    SQ_DC_TENANT,
+    SQ_DC_GRANT,
+    SQ_DC_CHARGE,
+    SQ_RF_READ,
+    SQ_RF_VTIME,
+    SQ_RF_DEQ,
+    SQ_RF_RESULT,
+    SQ_RF_RETURN,
+    SQ_RF_FLOW,
+    SQ_RF_RECORD,
+    SQ_RF_HEAD,
+    SQ_WRITE_BACK
+  } seq_state_e;
+
+  typedef enum logic [1:0] {
+    BACKLOG_NONE,
+    BACKLOG_NEW,
+    BACKLOG_CONTINUED,
+    BACKLOG_EMPTY
+  } backlog_e;
+
+  seq_state_e   state_q;
+
+  // --------------------------------------------------------------------------
+  // Cycle count and walk
+  // --------------------------------------------------------------------------
+  cycle_t       now_q;
+  logic         walking_q;
+  tenant_addr_t walk_addr_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      now_q       <= '0;
+      walking_q   <= 1'b1;
+      walk_addr_q <= '0;
+    end else begin
+      now_q <= now_q + cycle_t'(1);
+      if (walking_q) begin
+        walk_addr_q <= walk_addr_q + tenant_addr_t'(1);
+        if (walk_addr_q == tenant_addr_t'(NUM_TENANTS - 1)) begin
+          walking_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign evq.now = now_q;
+
+  assign init_done = rst_n && !walking_q && flows.init_done && tenants.init_done &&
+      ft_evt.init_done && vt.init_done && sh.init_done;
+  assign ctl.sched_init_done = init_done;
+
+  // --------------------------------------------------------------------------
+  // Class sigma at its visibility cycle
+  // --------------------------------------------------------------------------
+  sigma_t class_sigma_seen[CLASSES];
+
+  nmt_sched_regs u_regs (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .class_sigma     (regs.class_sigma),
+      .class_sigma_seen(class_sigma_seen)
+  );
+
+  // --------------------------------------------------------------------------
+  // Tenant table
+  // --------------------------------------------------------------------------
+  // One record per tenant, read and written by the sequencer only. Head
+  // lengths are also kept in flops, because a decision's length must reach
+  // the root within its charge deadline.
+  logic         table_rd_en;
+  tenant_addr_t table_rd_addr;
+  tenant_rec_t  table_rd_data;
+  logic         table_wr_en;
+  tenant_addr_t table_wr_addr;
+  tenant_rec_t  table_wr_data;
+  tenant_rec_t  record_q;
+  tenant_id_t   tenant_q;
+  len_t         head_len_q    [NUM_TENANTS];
+
+  nmt_ram_1r1w #(
+      .WIDTH(TENANT_REC_W),
+      .DEPTH(NUM_TENANTS)
+  ) u_table (
+      .clk    (clk),
+      .rd_en  (table_rd_en),
+      .rd_addr(table_rd_addr),
+      .rd_data(table_rd_data),
+      .wr_en  (table_wr_en),
+      .wr_addr(table_wr_addr),
+      .wr_data(table_wr_data)
+  );
+
+  assign table_wr_en   = walking_q || (init_done && state_q == SQ_WRITE_BACK);
+  assign table_wr_addr = walking_q ? walk_addr_q : tenant_addr_t'(tenant_q);
+  assign table_wr_data = walking_q ? '0 : record_q;
+
+  // --------------------------------------------------------------------------
+  // Refill outcomes
+  // --------------------------------------------------------------------------
+  logic                     outcome_push;
+  outcome_t                 outcome_in;
+  logic                     outcome_in_ready;
+  logic                     outcome_valid;
+  logic                     outcome_pop;
+  logic     [OUTCOME_W-1:0] outcome_out;
+  outcome_t                 outcome_head;
+  logic     [  LEVEL_W-1:0] outcome_level;
+  logic                     outcome_full;
+  logic                     outcome_empty;
+
+  nmt_fifo_flop #(
+      .WIDTH(OUTCOME_W),
+      .DEPTH(OUTCOME_DEPTH)
+  ) u_outcomes (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (outcome_push),
+      .in_ready (outcome_in_ready),
+      .in_data  (outcome_in),
+      .out_valid(outcome_valid),
+      .out_ready(outcome_pop),
+      .out_data (outcome_out),
+      .level    (outcome_level),
+      .full     (outcome_full),
+      .empty    (outcome_empty)
+  );
+
+  assign outcome_head = outcome_t'(outcome_out);
+
+  // --------------------------------------------------------------------------
+  // Command effects
+  // --------------------------------------------------------------------------
+  // An effect is taken in its effect cycle and applied in logical order, so
+  // the sequencer never holds a command back while it has room.
+  logic                                          command_in_ready;
+  queued_command_t                               command_in;
+  logic                                          command_valid;
+  logic                                          command_pop;
+  logic            [              COMMAND_W-1:0] command_out;
+  queued_command_t                               command_head;
+  logic            [$clog2(COMMAND_DEPTH+1)-1:0] command_level;
+  logic                                          command_full;
+  logic                                          command_empty;
+
+  always_comb begin
+    command_in.op            = ctl.apply_op;
+    command_in.flow          = ctl.apply_flow;
+    command_in.tenant        = ctl.apply_tenant;
+    command_in.cls           = ctl.apply_class;
+    command_in.inv_weight    = ctl.apply_inv_weight;
+    command_in.sigma         = ctl.apply_sigma;
+    command_in.rate          = ctl.apply_rate;
+    command_in.inv_rate      = ctl.apply_inv_rate;
+    command_in.burst         = ctl.apply_burst;
+    command_in.pace_inv_rate = ctl.apply_pace_inv_rate;
+    command_in.due           = now_q;
+    command_in.now           = regs.time_now;
+  end
+
+  assign ctl.apply_hold = !init_done || !command_in_ready;
+
+  nmt_fifo_flop #(
+      .WIDTH(COMMAND_W),
+      .DEPTH(COMMAND_DEPTH)
+  ) u_commands (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (ctl.apply_valid && !ctl.apply_hold),
+      .in_ready (command_in_ready),
+      .in_data  (command_in),
+      .out_valid(command_valid),
+      .out_ready(command_pop),
+      .out_data (command_out),
+      .level    (command_level),
+      .full     (command_full),
+      .empty    (command_empty)
+  );
+
+  assign command_head = queued_command_t'(command_out);
+
+  // --------------------------------------------------------------------------
+  // Tenant list requests in flight
+  // --------------------------------------------------------------------------
+  // Pushes are not waited for, because the engine orders them ahead of every
+  // later request. A class DEQ must be taken in its decision cycle, so it is
+  // issued only when no tenant list request is in flight.
+  localparam int unsigned FLIGHT_W = 4;
+
+  logic [FLIGHT_W-1:0] tenants_flight_q;
+  logic                tenants_quiet;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tenants_flight_q <= '0;
+    end else begin
+      tenants_flight_q <= tenants_flight_q + FLIGHT_W'(tenants.dec_valid && tenants.dec_ready) -
+          FLIGHT_W'(tenants.rsp_valid);
+    end
+  end
+
+  assign tenants_quiet = tenants_flight_q == '0;
+
+  // --------------------------------------------------------------------------
+  // Job choice
+  // --------------------------------------------------------------------------
+  // Inputs are applied in visibility order and, within one cycle, command,
+  // refill outcomes, event, decision. A decision is issued only when nothing
+  // visible at or before its cycle is still waiting.
+  logic command_due;
+  logic event_due;
+  logic outcome_due;
+  logic caught_up;
+  logic command_before_outcome;
+  logic command_before_event;
+  logic command_first;
+  logic outcome_first;
+  logic take_command;
+  logic take_outcome;
+  logic take_event;
+  logic take_decision;
+  logic idle;
+
+  assign idle = (state_q == SQ_IDLE) && init_done;
+  assign event_due = evq.event_valid && cycle_le(evq.event_head.due, now_q);
+  assign outcome_due = outcome_valid && cycle_le(outcome_head.due, now_q);
+  assign command_due = command_valid && cycle_le(command_head.due, now_q);
+  assign caught_up = !event_due && !outcome_due && !command_due;
+
+  assign command_before_outcome = !outcome_due || cycle_le(command_head.due, outcome_head.due);
+  assign command_before_event = !event_due || cycle_le(command_head.due, evq.event_head.due);
+  assign command_first = command_before_outcome && command_before_event;
+  assign outcome_first = !event_due || cycle_le(outcome_head.due, evq.event_head.due);
+
+  assign take_command = idle && command_due && command_first;
+  assign take_outcome = idle && !take_command && outcome_due && outcome_first;
+  assign take_event = idle && !take_command && event_due && !take_outcome;
+  assign take_decision = idle && caught_up && root.take_valid && tenants_quiet &&
+      evq.grant_room && (outcome_level < LEVEL_W'(OUTCOME_DEPTH - 1));
+
+  assign command_pop = take_command;
+  assign evq.event_pop = take_event;
+  assign outcome_pop = take_outcome;
+
+  // --------------------------------------------------------------------------
+  // Job registers
+  // --------------------------------------------------------------------------
+  cycle_t                     job_time_q;
+  time_t                      job_now_q;
+  event_t                     event_q;
+  flow_id_t                   flow_q;
+  flow_status_t               status_q;
+  flow_tags_t                 tags_q;
+  logic                       refill_after_q;
+  logic                       refill_decision_q;
+  class_id_t                  class_q;
+  sigma_t                     class_sigma_q;
+  key_t                       class_clamp_q;
+  key_t                       vtime_key_q;
+  olist_entry_t               found_q;
+  cmd_op_e                    cmd_op_q;
+  class_id_t                  cmd_class_q;
+  inv_weight_t                cmd_inv_weight_q;
+  sigma_t                     cmd_sigma_q;
+  rate_t                      cmd_rate_q;
+  inv_rate_t                  cmd_inv_rate_q;
+  logic         [BURST_W-1:0] cmd_burst_q;
+  inv_rate_t                  cmd_pace_q;
+  logic                       request_done_q;
+  class_count_t               class_count_q     [CLASSES];
+
+  // --------------------------------------------------------------------------
+  // Event classification
+  // --------------------------------------------------------------------------
+  logic                       event_post_grant;
+  logic                       event_empty;
+  logic                       event_len_ok;
+  logic                       event_in_range;
+  backlog_e                   event_backlog;
+  logic                       event_coalesced;
+  logic                       event_unexpected;
+
+  assign event_post_grant = event_q.flags[EVT_FLAG_POST_GRANT];
+  assign event_empty      = event_q.flags[EVT_FLAG_EMPTY];
+  assign event_len_ok     = (event_q.len >= len_t'(LEN_MIN)) && (event_q.len <= len_t'(LEN_MAX));
+  assign event_in_range   = 32'(event_q.flow) < NUM_FLOWS;
+
+  always_comb begin
+    event_backlog    = BACKLOG_NONE;
+    event_coalesced  = 1'b0;
+    event_unexpected = 1'b0;
+    if (!event_post_grant) begin
+      if (status_q.state == FS_IDLE) begin
+        event_backlog = BACKLOG_NEW;
+      end else begin
+        event_coalesced = 1'b1;
+      end
+    end else if (status_q.state == FS_IN_SERVICE) begin
+      event_backlog = event_empty ? BACKLOG_EMPTY : BACKLOG_CONTINUED;
+    end else begin
+      event_unexpected = 1'b1;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Deferral test
+  // --------------------------------------------------------------------------
+  // The granted flow h could be the next head when nothing is listed, when it
+  // alone would be eligible, or when its shortest next frame would win.
+  logic deferral;
+  key_t head_finish_key;
+  key_t head_short_key;
+  tag_t head_short_finish;
+
+  assign head_finish_key = tag_key(record_q.head_finish);
+  assign head_short_finish = record_q.head_finish +
+      (tag_t'(record_q.head_inv_weight) << SHORT_FRAME_SHIFT);
+  assign head_short_key = tag_key(head_short_finish);
+
+  always_comb begin
+    deferral = 1'b0;
+    if (flows.rsp_status != OLS_OK) begin
+      deferral = 1'b1;
+    end else if (key_lt(vtime_key_q, flows.rsp_key) && key_lt(head_finish_key, flows.rsp_key)) begin
+      deferral = 1'b1;
+    end else if (key_le(
+            head_finish_key, flows.rsp_key
+        ) && key_lt(
+            head_short_key, flows.rsp_entry.rank
+        )) begin
+      deferral = 1'b1;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Requests
+  // --------------------------------------------------------------------------
+  logic phase_0;
+  logic phase_1;
+  logic vtime_waited;
+  logic flows_done;
+  logic tenants_done;
+
+  assign phase_0      = ft_evt.phase == PHASE_0;
+  assign phase_1      = ft_cmd.phase == PHASE_1;
+  assign vtime_waited = vt.rsp_valid && (vt.rsp_ctx == CTX_WAIT);
+  assign flows_done   = flows.rsp_valid && (flows.rsp_op == OL_DEQ);
+  assign tenants_done = tenants.rsp_valid && (tenants.rsp_op == OL_DEQ);
+
+  always_comb begin
+    // Tenant table reads
+    table_rd_en               = 1'b0;
+    table_rd_addr             = tenant_addr_t'(tenant_q);
+
+    // Tag unit
+    vt.req_valid              = 1'b0;
+    vt.req_op                 = VT_READ;
+    vt.req_level              = VT_TENANT;
+    vt.req_parent             = tenant_q;
+    vt.req_parent_new         = tenant_q;
+    vt.req_tag                = '0;
+    vt.req_len                = '0;
+    vt.req_inv_weight         = '0;
+    vt.req_sigma              = '0;
+    vt.req_key                = '0;
+    vt.req_new_backlog        = 1'b0;
+    vt.req_clamp              = 1'b0;
+    vt.req_ctx                = CTX_W'(CTX_WAIT);
+
+    // Shaper
+    sh.req_valid              = 1'b0;
+    sh.req_op                 = SH_FILL;
+    sh.req_tenant             = tenant_q;
+    sh.req_now                = job_now_q;
+    sh.req_len                = record_q.head_len;
+    sh.req_rate               = cmd_rate_q;
+    sh.req_inv_rate           = cmd_inv_rate_q;
+    sh.req_burst              = cmd_burst_q;
+    sh.req_init               = 1'b0;
+    sh.req_release            = '0;
+    sh.req_new_backlog        = 1'b0;
+    sh.req_ctx                = '0;
+
+    // Flow list
+    flows.dec_valid           = 1'b0;
+    flows.dec_op              = OL_PUSH;
+    flows.dec_parent          = tenant_q;
+    flows.dec_entry           = '0;
+    flows.dec_key             = vtime_key_q;
+    flows.dec_tag             = '0;
+    flows.mnt_valid           = 1'b0;
+    flows.mnt_op              = OL_PUSH;
+    flows.mnt_parent          = '0;
+    flows.mnt_entry           = '0;
+    flows.mnt_key             = '0;
+    flows.mnt_tag             = '0;
+
+    // Tenant list
+    tenants.dec_valid         = 1'b0;
+    tenants.dec_op            = OL_PUSH;
+    tenants.dec_parent        = record_q.cls;
+    tenants.dec_entry         = '0;
+    tenants.dec_key           = '0;
+    tenants.dec_tag           = '0;
+    tenants.mnt_valid         = 1'b0;
+    tenants.mnt_op            = OL_PUSH;
+    tenants.mnt_parent        = '0;
+    tenants.mnt_entry         = '0;
+    tenants.mnt_key           = '0;
+    tenants.mnt_tag           = '0;
+
+    // Flow table
+    ft_evt.lookup_valid       = 1'b0;
+    ft_evt.lookup_flow        = flow_q;
+    ft_evt.write_valid        = 1'b0;
+    ft_evt.write_flow         = flow_q;
+    ft_evt.write_status       = status_q;
+    ft_evt.write_len_en       = 1'b0;
+    ft_evt.write_len          = event_q.len;
+    ft_evt.rekey_rd_valid     = 1'b0;
+    ft_evt.rekey_rd_flow      = flow_q;
+    ft_evt.rekey_wr_valid     = 1'b0;
+    ft_evt.rekey_wr_flow      = flow_q;
+    ft_evt.rekey_wr_tags      = tags_q;
+    ft_sched.grant_valid      = 1'b0;
+    ft_sched.grant_flow       = record_q.head_flow;
+    ft_sched.grant_status     = '0;
+    ft_sched.refill_rd_valid  = 1'b0;
+    ft_sched.refill_rd_flow   = flow_q;
+    ft_sched.refill_wr_valid  = 1'b0;
+    ft_sched.refill_wr_flow   = flow_q;
+    ft_sched.refill_wr_status = status_q;
+    ft_sched.push_valid       = 1'b0;
+    ft_sched.push_flow        = '0;
+    ft_sched.push_status      = '0;
+    ft_cmd.read_valid         = 1'b0;
+    ft_cmd.read_flow          = flow_q;
+    ft_cmd.write_valid        = 1'b0;
+    ft_cmd.write_flow         = flow_q;
+    ft_cmd.write_status_en    = 1'b1;
+    ft_cmd.write_status       = '0;
+    ft_cmd.write_tenant_en    = 1'b1;
+    ft_cmd.write_tenant       = tenant_q;
+    ft_cmd.write_tags_en      = 1'b1;
+    ft_cmd.write_tags         = '0;
+    ft_cmd.link_valid         = 1'b0;
+    ft_cmd.link_op            = LINK_ADD;
+    ft_cmd.link_flow          = flow_q;
+    ft_cmd.link_tenant        = tenant_q;
+
+    // Root and grant FIFO
+    root.dec_valid            = 1'b0;
+    root.charge_valid         = 1'b0;
+    root.charge_len           = head_len_q[tenant_addr_t'(tenants.rsp_entry.id)];
+    evq.grant_push            = 1'b0;
+    evq.grant.flow            = record_q.head_flow;
+    evq.grant.cls             = class_q;
+    evq.grant.len             = record_q.head_len;
+    evq.grant.time_ns         = job_now_q[TIME_W-1:TIME_FRAC_W];
+
+    // Decision: class DEQ with the lagged class key
+    if (take_decision) begin
+      root.dec_valid     = 1'b1;
+      tenants.dec_valid  = 1'b1;
+      tenants.dec_op     = OL_DEQ;
+      tenants.dec_parent = root.take_class;
+      tenants.dec_key    = tag_key(vt.class_vtime[root.take_class]);
+    end
+
+    unique case (state_q)
+      SQ_CMD_READ: table_rd_en = 1'b1;
+
+      SQ_CMD_VTIME: begin
+        vt.req_valid = !request_done_q;
+        if (cmd_op_q == CMD_CFG_TENANT) begin
+          vt.req_level  = VT_CLASS;
+          vt.req_parent = tenant_id_t'(cmd_class_q);
+          sh.req_valid  = vtime_waited;
+          sh.req_op     = SH_CONFIG;
+          sh.req_len    = '0;
+          sh.req_init   = !record_q.configured;
+        end
+      end
+
+      SQ_CMD_FLOW: begin
+        ft_cmd.write_valid = phase_1;
+        ft_cmd.write_status = '{
+            added: 1'b1,
+            remove_pending: 1'b0,
+            move_pending: 1'b0,
+            state: FS_IDLE
+        };
+        ft_cmd.write_tags.finish = tags_q.finish;
+        ft_cmd.write_tags.inv_weight = cmd_inv_weight_q;
+        ft_cmd.write_tags.inv_rate = cmd_pace_q;
+        ft_cmd.write_tags.next_release = {job_now_q, PACE_SHIFT_W'(0)};
+        ft_cmd.write_tags.rebase_tenant = tenant_q;
+      end
+
+      SQ_CMD_LINK: ft_cmd.link_valid = 1'b1;
+
+      SQ_EV_LOOKUP: begin
+        ft_evt.lookup_valid   = phase_0 && event_in_range;
+        ft_evt.rekey_rd_valid = phase_0 && event_in_range;
+      end
+
+      SQ_EV_TENANT: table_rd_en = 1'b1;
+
+      SQ_EV_CLASSIFY: begin
+        if (status_q.added && !(event_empty && !event_post_grant) &&
+            (event_empty || event_len_ok) &&
+            ((event_backlog == BACKLOG_NEW) || (event_backlog == BACKLOG_CONTINUED))) begin
+          vt.req_valid       = 1'b1;
+          vt.req_op          = VT_TAG;
+          vt.req_tag         = tags_q.finish;
+          vt.req_len         = event_q.len;
+          vt.req_inv_weight  = tags_q.inv_weight;
+          vt.req_new_backlog = event_backlog == BACKLOG_NEW;
+          vt.req_clamp       = table_rd_data.phase == TENANT_INACTIVE;
+        end
+      end
+
+      SQ_EV_WRITE: begin
+        ft_evt.write_valid        = phase_0;
+        ft_evt.write_len_en       = 1'b1;
+        ft_evt.write_status.state = (record_q.phase == TENANT_INACTIVE) ? FS_HEAD : FS_LISTED;
+        ft_evt.rekey_wr_valid     = phase_0;
+        if (phase_0 && (record_q.phase == TENANT_INACTIVE)) begin
+          vt.req_valid       = 1'b1;
+          vt.req_op          = VT_TAG;
+          vt.req_level       = VT_CLASS;
+          vt.req_parent      = tenant_id_t'(record_q.cls);
+          vt.req_tag         = record_q.finish;
+          vt.req_len         = event_q.len;
+          vt.req_inv_weight  = record_q.inv_weight;
+          vt.req_new_backlog = 1'b1;
+        end
+      end
+
+      SQ_EV_IDLE: begin
+        ft_evt.write_valid        = phase_0;
+        ft_evt.write_status.state = FS_IDLE;
+      end
+
+      SQ_EV_PUSH: begin
+        flows.dec_valid = 1'b1;
+        flows.dec_op = OL_PUSH;
+        flows.dec_entry = '{
+            id: entry_id_t'(flow_q),
+            rank: tag_key(tags_q.finish),
+            key: tag_key(tags_q.start)
+        };
+      end
+
+      SQ_ACT_PUSH: begin
+        tenants.dec_valid = 1'b1;
+        tenants.dec_op = OL_PUSH;
+        tenants.dec_entry = '{
+            id: entry_id_t'(tenant_q),
+            rank: tag_key(record_q.finish),
+            key: vtime_key_q
+        };
+      end
+
+      SQ_OC_TENANT: table_rd_en = 1'b1;
+
+      SQ_OC_CHOOSE: begin
+        if (table_rd_data.head_valid) begin
+          vt.req_valid       = 1'b1;
+          vt.req_op          = VT_TAG;
+          vt.req_level       = VT_CLASS;
+          vt.req_parent      = tenant_id_t'(table_rd_data.cls);
+          vt.req_tag         = table_rd_data.finish;
+          vt.req_len         = table_rd_data.head_len;
+          vt.req_inv_weight  = table_rd_data.inv_weight;
+          vt.req_new_backlog = 1'b1;
+        end
+      end
+
+      SQ_DC_RESULT: begin
+        table_rd_en       = tenants_done;
+        table_rd_addr     = tenant_addr_t'(tenants.rsp_entry.id);
+        root.charge_valid = tenants_done;
+      end
+
+      SQ_DC_GRANT: begin
+        ft_sched.grant_valid = phase_0;
+        ft_sched.grant_status = '{
+            added: 1'b1,
+            remove_pending: 1'b0,
+            move_pending: 1'b0,
+            state: FS_IN_SERVICE
+        };
+        evq.grant_push = phase_0;
+        vt.req_valid = phase_0;
+        vt.req_op = VT_CHARGE;
+        vt.req_level = VT_CLASS;
+        vt.req_parent = tenant_id_t'(class_q);
+        vt.req_key = class_clamp_q;
+        vt.req_len = record_q.head_len;
+        vt.req_sigma = class_sigma_q;
+        vt.req_ctx = CTX_W'(CTX_NONE);
+      end
+
+      SQ_DC_CHARGE: begin
+        vt.req_valid = 1'b1;
+        vt.req_op    = VT_CHARGE;
+        vt.req_len   = record_q.head_len;
+        vt.req_sigma = record_q.sigma;
+        sh.req_valid = 1'b1;
+        sh.req_op    = SH_FILL;
+      end
+
+      SQ_RF_READ: vt.req_valid = 1'b1;
+
+      SQ_RF_DEQ: begin
+        flows.dec_valid = !request_done_q;
+        flows.dec_op    = OL_DEQ;
+      end
+
+      SQ_RF_RESULT: begin
+        if (flows_done && (flows.rsp_status == OLS_OK) && !(refill_decision_q && deferral)) begin
+          vt.req_valid = 1'b1;
+          vt.req_op    = VT_CLAMP;
+          vt.req_key   = flows.rsp_key;
+          vt.req_ctx   = CTX_W'(CTX_NONE);
+        end
+      end
+
+      SQ_RF_RETURN: begin
+        flows.dec_valid = 1'b1;
+        flows.dec_op    = OL_PUSH;
+        flows.dec_entry = found_q;
+      end
+
+      SQ_RF_FLOW: begin
+        ft_sched.refill_rd_valid = phase_0;
+        ft_sched.refill_rd_flow  = flow_id_t'(found_q.id);
+        ft_evt.rekey_rd_valid    = phase_0;
+        ft_evt.rekey_rd_flow     = flow_id_t'(found_q.id);
+      end
+
+      SQ_RF_HEAD: begin
+        ft_sched.refill_wr_valid        = phase_0;
+        ft_sched.refill_wr_flow         = flow_id_t'(found_q.id);
+        ft_sched.refill_wr_status.state = FS_HEAD;
+      end
+
+      default: ;
+    endcase
+
+    // The sequencer state is not reset before the first reset edge, so no
+    // request leaves until the walk has ended.
+    if (!init_done) begin
+      vt.req_valid             = 1'b0;
+      sh.req_valid             = 1'b0;
+      flows.dec_valid          = 1'b0;
+      tenants.dec_valid        = 1'b0;
+      ft_evt.lookup_valid      = 1'b0;
+      ft_evt.write_valid       = 1'b0;
+      ft_evt.rekey_rd_valid    = 1'b0;
+      ft_evt.rekey_wr_valid    = 1'b0;
+      ft_sched.grant_valid     = 1'b0;
+      ft_sched.refill_rd_valid = 1'b0;
+      ft_sched.refill_wr_valid = 1'b0;
+      ft_cmd.write_valid       = 1'b0;
+      ft_cmd.link_valid        = 1'b0;
+      root.dec_valid           = 1'b0;
+      root.charge_valid        = 1'b0;
+      evq.grant_push           = 1'b0;
+      table_rd_en              = 1'b0;
+    end
+  end
+
+  assign outcome_in.tenant = tenant_q;
+  assign outcome_in.due    = job_time_q + cycle_t'(N_REF);
+
+  always_comb begin
+    outcome_push = 1'b0;
+    if (state_q == SQ_RF_RESULT && flows_done && flows.rsp_status != OLS_OK && !refill_decision_q) begin
+      outcome_push = 1'b1;
+    end
+    if (state_q == SQ_RF_HEAD && phase_0) begin
+      outcome_push = 1'b1;
+    end
+    if (!init_done) begin
+      outcome_push = 1'b0;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Sequencer
+  // --------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state_q        <= SQ_IDLE;
+      request_done_q <= 1'b0;
+      for (int unsigned index = 0; index < CLASSES; index++) begin
+        class_count_q[index] <= '0;
+      end
+    end else begin
+      unique case (state_q)
+        SQ_IDLE: begin
+          request_done_q <= 1'b0;
+          if (take_command) begin
+            state_q <= SQ_CMD_READ;
+          end else if (take_outcome) begin
+            state_q <= SQ_OC_TENANT;
+          end else if (take_event) begin
+            state_q <= SQ_EV_LOOKUP;
+          end else if (take_decision) begin
+            state_q <= SQ_DC_RESULT;
+          end
+        end
+
+        // Command effect
+        SQ_CMD_READ: state_q <= SQ_CMD_VTIME;
+
+        SQ_CMD_VTIME: begin
+          if (vt.req_valid && vt.req_ready) begin
+            request_done_q <= 1'b1;
+          end
+          if (vtime_waited) begin
+            request_done_q <= 1'b0;
+            state_q        <= (cmd_op_q == CMD_CFG_TENANT) ? SQ_WRITE_BACK : SQ_CMD_FLOW;
+          end
+        end
+
+        SQ_CMD_FLOW: begin
+          if (phase_1) begin
+            state_q <= SQ_CMD_LINK;
+          end
+        end
+
+        SQ_CMD_LINK: begin
+          if (ft_cmd.link_ready) begin
+            state_q <= SQ_IDLE;
+          end
+        end
+
+        // Event at its visibility cycle
+        SQ_EV_LOOKUP: begin
+          if (!event_in_range) begin
+            state_q <= SQ_IDLE;
+          end else if (phase_0) begin
+            state_q <= SQ_EV_RECORD;
+          end
+        end
+
+        SQ_EV_RECORD: begin
+          if (ft_evt.lookup_rsp_valid) begin
+            state_q <= SQ_EV_TENANT;
+          end
+        end
+
+        SQ_EV_TENANT: state_q <= SQ_EV_CLASSIFY;
+
+        SQ_EV_CLASSIFY: begin
+          if (vt.req_valid) begin
+            state_q <= SQ_EV_TAG;
+          end else if (status_q.added && (event_backlog == BACKLOG_EMPTY) && !event_unexpected &&
+                       !(event_empty && !event_post_grant)) begin
+            state_q <= SQ_EV_IDLE;
+          end else begin
+            state_q <= SQ_IDLE;
+          end
+        end
+
+        SQ_EV_TAG: begin
+          if (vtime_waited) begin
+            state_q <= SQ_EV_WRITE;
+          end
+        end
+
+        SQ_EV_WRITE: begin
+          if (phase_0) begin
+            state_q <= (record_q.phase == TENANT_INACTIVE) ? SQ_ACT_TAG : SQ_EV_PUSH;
+          end
+        end
+
+        SQ_EV_IDLE: begin
+          if (phase_0) begin
+            state_q <= refill_after_q ? SQ_RF_READ : SQ_IDLE;
+          end
+        end
+
+        SQ_EV_PUSH: begin
+          if (flows.dec_ready) begin
+            state_q <= refill_after_q ? SQ_RF_READ : SQ_WRITE_BACK;
+          end
+        end
+
+        // Tenant listed in its class
+        SQ_ACT_TAG: begin
+          if (vtime_waited) begin
+            state_q <= SQ_ACT_PUSH;
+          end
+        end
+
+        SQ_ACT_PUSH: begin
+          if (tenants.dec_ready) begin
+            class_count_q[record_q.cls] <= class_count_q[record_q.cls] + class_count_t'(1);
+            state_q                     <= SQ_WRITE_BACK;
+          end
+        end
+
+        // Refill outcome at its visibility cycle
+        SQ_OC_TENANT: state_q <= SQ_OC_CHOOSE;
+
+        SQ_OC_CHOOSE: begin
+          if (table_rd_data.head_valid) begin
+            state_q <= SQ_ACT_TAG;
+          end else if (table_rd_data.flow_count != '0) begin
+            state_q <= SQ_RF_READ;
+          end else begin
+            state_q <= SQ_WRITE_BACK;
+          end
+        end
+
+        // Decision
+        SQ_DC_RESULT: begin
+          if (tenants_done) begin
+            class_count_q[class_q] <= class_count_q[class_q] - class_count_t'(1);
+            state_q                <= SQ_DC_TENANT;
+          end
+        end
+
+        SQ_DC_TENANT: state_q <= SQ_DC_GRANT;
+
+        SQ_DC_GRANT: begin
+          if (phase_0) begin
+            state_q <= SQ_DC_CHARGE;
+          end
+        end
+
+        SQ_DC_CHARGE: state_q <= SQ_RF_VTIME;
+
+        // Refill
+        SQ_RF_READ: state_q <= SQ_RF_VTIME;
+
+        SQ_RF_VTIME: begin
+          if (vtime_waited) begin
+            state_q <= SQ_RF_DEQ;
+          end
+        end
+
+        SQ_RF_DEQ: begin
+          if (flows.dec_valid && flows.dec_ready) begin
+            request_done_q <= 1'b1;
+            state_q        <= SQ_RF_RESULT;
+          end
+        end
+
+        SQ_RF_RESULT: begin
+          request_done_q <= 1'b0;
+          if (flows_done) begin
+            if (refill_decision_q && deferral) begin
+              state_q <= (flows.rsp_status == OLS_OK) ? SQ_RF_RETURN : SQ_WRITE_BACK;
+            end else if (flows.rsp_status == OLS_OK) begin
+              state_q <= SQ_RF_FLOW;
+            end else begin
+              state_q <= SQ_WRITE_BACK;
+            end
+          end
+        end
+
+        SQ_RF_RETURN: begin
+          if (flows.dec_ready) begin
+            state_q <= SQ_WRITE_BACK;
+          end
+        end
+
+        SQ_RF_FLOW: begin
+          if (phase_0) begin
+            state_q <= SQ_RF_RECORD;
+          end
+        end
+
+        SQ_RF_RECORD: begin
+          if (ft_sched.refill_rsp_valid) begin
+            state_q <= SQ_RF_HEAD;
+          end
+        end
+
+        SQ_RF_HEAD: begin
+          if (phase_0) begin
+            state_q <= SQ_WRITE_BACK;
+          end
+        end
+
+        SQ_WRITE_BACK: state_q <= SQ_IDLE;
+
+        default: state_q <= SQ_IDLE;
+      endcase
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Job data
+  // --------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (take_command) begin
+      job_time_q       <= command_head.due;
+      job_now_q        <= command_head.now;
+      cmd_op_q         <= command_head.op;
+      tenant_q         <= command_head.tenant;
+      flow_q           <= command_head.flow;
+      cmd_class_q      <= command_head.cls;
+      cmd_inv_weight_q <= command_head.inv_weight;
+      cmd_sigma_q      <= command_head.sigma;
+      cmd_rate_q       <= command_head.rate;
+      cmd_inv_rate_q   <= command_head.inv_rate;
+      cmd_burst_q      <= command_head.burst;
+      cmd_pace_q       <= command_head.pace_inv_rate;
+    end
+    if (take_outcome) begin
+      job_time_q        <= outcome_head.due;
+      tenant_q          <= outcome_head.tenant;
+      refill_decision_q <= 1'b0;
+    end
+    if (take_event) begin
+      job_time_q     <= evq.event_head.due;
+      job_now_q      <= regs.time_now;
+      event_q        <= evq.event_head.evt;
+      flow_q         <= evq.event_head.evt.flow;
+      refill_after_q <= 1'b0;
+    end
+    if (take_decision) begin
+      job_time_q    <= now_q;
+      job_now_q     <= regs.time_now;
+      class_q       <= root.take_class;
+      class_sigma_q <= class_sigma_seen[root.take_class];
+    end
+
+    unique case (state_q)
+      SQ_CMD_VTIME: begin
+        if (!request_done_q) begin
+          record_q <= table_rd_data;
+        end
+        if (vtime_waited) begin
+          tags_q.finish <= vt.rsp_start;
+          if (cmd_op_q == CMD_CFG_TENANT) begin
+            record_q.inv_weight <= cmd_inv_weight_q;
+            record_q.sigma      <= cmd_sigma_q;
+            if (!record_q.configured) begin
+              record_q.configured <= 1'b1;
+              record_q.phase      <= TENANT_INACTIVE;
+              record_q.cls        <= cmd_class_q;
+              record_q.finish     <= vt.rsp_start;
+              record_q.head_valid <= 1'b0;
+              record_q.flow_count <= '0;
+            end
+          end
+        end
+      end
+
+      SQ_EV_RECORD: begin
+        status_q <= ft_evt.lookup_rsp_status;
+        tenant_q <= ft_evt.lookup_rsp_tenant;
+        tags_q   <= ft_evt.rekey_rsp_tags;
+      end
+
+      SQ_EV_CLASSIFY: begin
+        record_q <= table_rd_data;
+        refill_after_q <= event_post_grant && (table_rd_data.phase == TENANT_DEFERRED) &&
+            (table_rd_data.deferred_flow == flow_q);
+        refill_decision_q <= 1'b0;
+      end
+
+      SQ_EV_TAG: begin
+        if (vtime_waited) begin
+          tags_q.start  <= vt.rsp_start;
+          tags_q.finish <= vt.rsp_finish;
+        end
+      end
+
+      SQ_EV_WRITE: begin
+        if (phase_0) begin
+          status_q.state <= (record_q.phase == TENANT_INACTIVE) ? FS_HEAD : FS_LISTED;
+          if (record_q.phase == TENANT_INACTIVE) begin
+            record_q.head_valid                  <= 1'b1;
+            record_q.head_flow                   <= flow_q;
+            record_q.head_len                    <= event_q.len;
+            record_q.head_finish                 <= tags_q.finish;
+            record_q.head_inv_weight             <= tags_q.inv_weight;
+            head_len_q[tenant_addr_t'(tenant_q)] <= event_q.len;
+          end
+        end
+      end
+
+      SQ_EV_PUSH: begin
+        if (flows.dec_ready) begin
+          record_q.flow_count <= record_q.flow_count + flow_count_t'(1);
+        end
+      end
+
+      SQ_ACT_TAG: begin
+        if (vtime_waited) begin
+          record_q.finish <= vt.rsp_finish;
+          vtime_key_q     <= vt.rsp_start_key;
+        end
+      end
+
+      SQ_ACT_PUSH: begin
+        if (tenants.dec_ready) begin
+          record_q.phase <= TENANT_LISTED;
+        end
+      end
+
+      SQ_OC_CHOOSE: begin
+        record_q <= table_rd_data;
+        if (!table_rd_data.head_valid && table_rd_data.flow_count == '0) begin
+          record_q.phase <= TENANT_INACTIVE;
+        end
+      end
+
+      SQ_DC_RESULT: begin
+        if (tenants_done) begin
+          tenant_q      <= tenant_id_t'(tenants.rsp_entry.id);
+          class_clamp_q <= tenants.rsp_key;
+        end
+        refill_decision_q <= 1'b1;
+      end
+
+      SQ_DC_TENANT: record_q <= table_rd_data;
+
+      SQ_RF_VTIME: begin
+        if (vtime_waited) begin
+          vtime_key_q <= vt.rsp_start_key;
+        end
+      end
+
+      SQ_RF_RESULT: begin
+        if (flows_done) begin
+          found_q             <= flows.rsp_entry;
+          record_q.head_valid <= 1'b0;
+          if (refill_decision_q && deferral) begin
+            record_q.phase         <= TENANT_DEFERRED;
+            record_q.deferred_flow <= record_q.head_flow;
+          end else begin
+            record_q.phase <= TENANT_REFILLING;
+            if (flows.rsp_status == OLS_OK) begin
+              record_q.flow_count <= record_q.flow_count - flow_count_t'(1);
+            end
+          end
+        end
+      end
+
+      SQ_RF_RECORD: begin
+        if (ft_sched.refill_rsp_valid) begin
+          status_q          <= ft_sched.refill_rsp_status;
+          tags_q            <= ft_evt.rekey_rsp_tags;
+          record_q.head_len <= ft_sched.refill_rsp_len;
+        end
+      end
+
+      SQ_RF_HEAD: begin
+        if (phase_0) begin
+          record_q.head_valid                  <= 1'b1;
+          record_q.head_flow                   <= flow_id_t'(found_q.id);
+          record_q.head_finish                 <= tags_q.finish;
+          record_q.head_inv_weight             <= tags_q.inv_weight;
+          head_len_q[tenant_addr_t'(tenant_q)] <= record_q.head_len;
+        end
+      end
+
+      default: ;
+    endcase
+  end
+
+  // --------------------------------------------------------------------------
+  // Class offer, errors and counters
+  // --------------------------------------------------------------------------
+  for (genvar index = 0; index < CLASSES; index++) begin : g_listed
+    assign root.class_listed[index] = class_count_q[index] != '0;
+  end
+
+  logic [ERR_W-1:0] error_d;
+
+  always_comb begin
+    error_d = '0;
+    if (state_q == SQ_EV_LOOKUP && !event_in_range) begin
+      error_d[ERR_EVT_FLOW] = 1'b1;
+    end
+    if (state_q == SQ_EV_CLASSIFY) begin
+      if (!status_q.added) begin
+        error_d[ERR_EVT_FLOW] = 1'b1;
+      end else if (event_empty && !event_post_grant) begin
+        error_d[ERR_EVT_UNEXPECTED] = 1'b1;
+      end else if (!event_empty && !event_len_ok) begin
+        error_d[ERR_EVT_LEN] = 1'b1;
+      end else if (event_unexpected) begin
+        error_d[ERR_EVT_UNEXPECTED] = 1'b1;
+      end
+    end
+  end
+
+  assign error_event = init_done ? error_d : '0;
+
+  // --------------------------------------------------------------------------
+  // Checker views
+  // --------------------------------------------------------------------------
+  logic configure_same_class;
+  logic deferral_taken;
+  logic class_result;
+
+  assign configure_same_class = !(state_q == SQ_CMD_VTIME && cmd_op_q == CMD_CFG_TENANT &&
+      vtime_waited && record_q.configured && cmd_class_q != record_q.cls);
+  assign deferral_taken = state_q == SQ_RF_RESULT && flows_done && refill_decision_q && deferral;
+  assign class_result = state_q == SQ_DC_RESULT && tenants_done;
+  assign event_dropped = init_done && (error_d != '0);
+  assign grant = evq.grant_push;
+  assign grant_class = class_q;
+  assign grant_len = record_q.head_len;
+
+endmodule

@@ -1,0 +1,104 @@
+// ============================================================================
+// nmt_sched_pkg.sv : scheduler tenant record and sequencer types
+// ============================================================================
+package nmt_sched_pkg;
+  import nmt_pkg::*;
+
+  // --------------------------------------------------------------------------
+  // Logical time
+  // --------------------------------------------------------------------------
+  // Inputs carry their visibility cycle on a free-running cycle count, which
+  // is compared wrap-safe like the list keys.
+  localparam int unsigned CYCLE_W = 32;
+  localparam int unsigned N_REF = 64;
+
+  typedef logic [CYCLE_W-1:0] cycle_t;
+
+  function automatic logic cycle_le(input cycle_t a, input cycle_t b);
+    cycle_t diff;
+    diff = b - a;
+    return !diff[CYCLE_W-1];
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Tenant record
+  // --------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    TENANT_INACTIVE  = 2'd0,
+    TENANT_LISTED    = 2'd1,
+    TENANT_REFILLING = 2'd2,
+    TENANT_DEFERRED  = 2'd3
+  } tenant_phase_e;
+
+  localparam int unsigned FLOW_COUNT_W = $clog2(MAX_CHILDREN + 1);
+
+  typedef logic [FLOW_COUNT_W-1:0] flow_count_t;
+
+  typedef struct packed {
+    logic          configured;
+    tenant_phase_e phase;
+    class_id_t     cls;
+    inv_weight_t   inv_weight;
+    sigma_t        sigma;
+    tag_t          finish;
+    logic          head_valid;
+    flow_id_t      head_flow;
+    len_t          head_len;
+    tag_t          head_finish;
+    inv_weight_t   head_inv_weight;
+    flow_id_t      deferred_flow;
+    flow_count_t   flow_count;
+  } tenant_rec_t;
+
+  localparam int unsigned TENANT_REC_W = $bits(tenant_rec_t);
+
+  // --------------------------------------------------------------------------
+  // Refill outcomes, in order of their refill start
+  // --------------------------------------------------------------------------
+  typedef struct packed {
+    tenant_id_t tenant;
+    cycle_t     due;
+  } outcome_t;
+
+  // --------------------------------------------------------------------------
+  // Queued events with their visibility cycle
+  // --------------------------------------------------------------------------
+  typedef struct packed {
+    event_t evt;
+    cycle_t due;
+  } queued_event_t;
+
+  // --------------------------------------------------------------------------
+  // Queued command effects with their effect cycle and time
+  // --------------------------------------------------------------------------
+  typedef struct packed {
+    cmd_op_e            op;
+    flow_id_t flow;
+    tenant_id_t         tenant;
+    class_id_t          cls;
+    inv_weight_t        inv_weight;
+    sigma_t             sigma;
+    rate_t              rate;
+    inv_rate_t          inv_rate;
+    logic [BURST_W-1:0] burst;
+    inv_rate_t          pace_inv_rate;
+    cycle_t             due;
+    time_t              now;
+  } queued_command_t;
+
+  // --------------------------------------------------------------------------
+  // Request contexts
+  // --------------------------------------------------------------------------
+  localparam int unsigned CTX_W = 2;
+
+  typedef enum logic [CTX_W-1:0] {
+    CTX_NONE = 2'd0,
+    CTX_WAIT = 2'd1
+  } sched_ctx_e;
+
+  // List key of a stored tag
+  function automatic key_t tag_key(input tag_t tag);
+    return tag[TAG_FRAC_W+:KEY_W];
+  endfunction
+
+endpackage
