@@ -52,6 +52,9 @@ LOC_EN           1 or 0       Location table present (EXTRACT supported)
 LOC_DEPTH        ids          Number of ids the location table covers
 DESC_FLOPS       0 or 1       Descriptor rows in flops instead of RAM
 MNT_SHARE        4            Maintenance share, see section 3.2
+HELD             12           Held descriptor entries, see section 6.2
+LANES            3            Row compare lanes, see section 6.3
+KEPT             6            Kept minimums per held entry, see section 6.6
 ================ ============ ==============================================
 
 The interface parameters ``PARENT_W``, ``TAG_W`` and ``HEAD_N`` size the
@@ -66,7 +69,8 @@ may use ``ENTRIES`` and ``SLOTS`` as small as 4.
 
 The engine connects through ``nmt_olist_if`` (modport ``engine``) and has
 its own clock and synchronous, active-low reset. The signals are listed in
-the following table. The ``mnt_`` request signals match the ``dec_`` ones.
+the following table. The ``mnt_`` request signals match the ``dec_`` ones,
+except that the three ``dec_pend_`` signals have no maintenance twin.
 
 ================== ====== =================================================
 Signal             Dir    Meaning
@@ -78,6 +82,9 @@ dec_parent         in     Parent number
 dec_entry          in     Entry for PUSH and PUSH_DEQ, id for EXTRACT
 dec_key            in     Key for DEQ and PUSH_DEQ
 dec_tag            in     Caller tag, returned with the response
+dec_pend_valid     in     Entries compared outside the engine are passed
+dec_pend_eligible  in     One of those entries is eligible under dec_key
+dec_pend_key       in     Smallest eligibility key among those entries
 rsp_valid          out    Response valid, one per accepted request
 rsp_op             out    Operation of the request
 rsp_parent         out    Parent of the request
@@ -160,7 +167,8 @@ Operation      Result
 PUSH(e)        If n equals MAX_CHILDREN, status FULL and nothing changes.
                Otherwise e is inserted after every entry whose rank precedes
                or equals e.rank, status OK, and rsp_entry is e.
-DEQ(k)         If n is 0, status EMPTY and rsp_key is k. Otherwise let m be
+DEQ(k)         If n is 0, status EMPTY and rsp_key is k (k' of the pending
+               set below when one is passed). Otherwise let m be
                the smallest eligibility key in the list and k' the later of k
                and m. The first entry in list order whose key precedes or
                equals k' is removed and returned in rsp_entry, rsp_key is k',
@@ -176,24 +184,38 @@ DEQ_HEAD       If n is 0, status EMPTY. Otherwise the first entry in list
                order is removed and returned with status OK.
 ============== ================================================================
 
+A decision request may carry the entries that the caller compares outside
+the engine (the class pending set). With ``dec_pend_valid`` high, m is the
+smallest of the list's keys, the pushed entry's key and ``dec_pend_key``,
+and k' is k when ``dec_pend_eligible`` is high. When no listed entry (after
+the push of a PUSH_DEQ) precedes or equals k', nothing is removed, the entry
+of a PUSH_DEQ stays pushed, status is EMPTY and rsp_key is k'. With
+``dec_pend_valid`` low the pending signals are ignored, and on the
+maintenance port they do not exist.
+
 An operation code outside the table gives status BADOP and changes nothing.
 The first entry in list order among entries of equal rank is the earliest
 arrival, so DEQ gives ties to the earlier arrival and a pushed entry loses a
 tie against every listed entry.
 
 Note that DEQ and PUSH_DEQ on a parent with at least one entry (counting the
-pushed one) always return an entry, because the entry holding the smallest
-key is eligible under the clamped key.
+pushed one) always return an entry when no pending set is passed, because
+the entry holding the smallest key is eligible under the clamped key.
 
 4.3 Sequential consistency and hazards
 --------------------------------------
 
 Each request sees every earlier accepted request, including those still in
-the pipeline. Requests on the same parent may arrive back to back in every
-cycle. When a pipeline stage finds that data it used has been changed by an
-earlier request still in flight, the operation replays, and each replay
-raises ``perf_replay``. A replay is never visible at the ports other than as
-latency.
+the pipeline. Requests may be offered back to back in every cycle, on one
+parent or on many. The engine holds a request off while it cannot start it
+without a hazard. ``perf_hazard_stall`` is high in each cycle in which a
+request, offered at a port or already accepted, waits for an earlier
+operation or for engine resources other than a RAM bank, and it counts such
+a cycle once however many requests wait in it. An operation that makes a
+second pass through the pipeline raises ``perf_replay`` once. Waits and
+second passes are visible at the ports only as latency and a lower ready
+rate. Section 6 describes the pipeline, and section 7 says how much of it
+the present RTL implements.
 
 4.4 Reset and initialization
 ----------------------------
@@ -217,3 +239,311 @@ its tail entry into the right neighbour when that neighbour is partly full,
 or into a new sublist inserted after it. An extract that leaves a full
 sublist partly full next to a partly full neighbour borrows one entry from
 that neighbour, and a sublist left empty returns to the pool.
+
+Each row also holds its ``ENTRIES`` eligibility keys sorted by key, as in
+Fast, Scalable, and Programmable Packet Scheduler in Hardware, section 5.2,
+so that a row is 5,632 bits wide at 64 entries. An edit removes and inserts keys in this array with the same
+one-hot positions it uses on the entries, and the first key of the edited
+array is the sublist's new minimum eligibility key. It is known one stage
+after the edit without a minimum tree.
+
+The location table holds one sublist pointer per id. A flop bit per id
+records whether the id has been pushed since reset, so EXTRACT of an id
+that was never pushed returns ABSENT without using the table entry.
+
+6. Pipeline
+===========
+
+6.1 Stages
+----------
+
+An operation passes the stages in the following table in consecutive
+cycles and never stops between P and W. Cycle 0 is the cycle in which the
+request is accepted at its port. Operations on different parents may occupy
+neighbouring stages, and operations on one parent are at least two stages
+apart.
+
+===== ===== ==================================================== ======================================
+Stage Cycle Work                                                 Registered at the end
+===== ===== ==================================================== ======================================
+A     0     Port choice, held entry for the parent               Request record, held entry number
+H     1     Held entry match, descriptor RAM read for a parent   Request record, location pointer
+            not held, location table read
+D     2     Summary compares on every slot: minimum rank against Slot vectors (SLOTS bits each)
+            the entry rank, minimum key against the request key,
+            pointer against the location; dirty mask
+E     3     Priority encodes of the push, eligible and located   Slot numbers, dirty slot list
+            vectors; plan of the operation two cycles ahead
+            merged into the dirty mask; clamp candidates
+P     4     Candidate lanes in chain order, their pointers and   Lane pointers and sources, dirty marks
+            sources, moved-id lookup, bank reservation, dirty
+            marks, first row reads
+R     5     Row reads of clean lanes and neighbours              (RAM)
+L     6     Rows land; row compares per lane, with the delta of  Row buffer entry, compare vectors
+            the operation one slot ahead applied
+N     7     Row encodes per lane; pick across lanes in chain     Positions, row deltas, structural plan
+            order; clamp pick; split, borrow, merge, new and
+            freed sublists from exact counts
+X     8     Edit of rows and sorted key arrays; held descriptor  Edited rows, new summaries
+            updated by pointer; location writes
+W     9     Row writes, write buffer, response, head report,     Write buffer, freed sublist hold
+            freed sublist hold
+===== ===== ==================================================== ======================================
+
+Rows are registered only in three places: in the row buffer where they
+land (read in place by L, N and X), in the edited row registers at the end
+of X, and in the write buffer. No stage copies a row or a descriptor row to
+the next stage. From D to P a stage carries slot vectors and slot numbers,
+and from P on it carries pointers, positions, counts and the few entries
+that it moves (the pushed entry, the removed entry and a moved tail or
+head).
+
+6.2 Held descriptors
+--------------------
+
+The descriptor rows of the parents with operations in flight are held in a
+table of ``HELD`` flop entries. Each entry holds the parent number, the
+descriptor row, a dirty mark per slot with the number of the operation that
+set it, the kept minimums of section 6.6 and a count of operations in
+flight. An operation on a parent that is not held takes the free entry
+named by a register in A, and the descriptor lands in it from the RAM at the
+end of H. An operation on a held parent uses the entry in place. The entry
+is written back to the descriptor RAM when its in-flight count returns to
+zero, and then becomes free. A request that reaches A in the cycle in which
+its parent's entry is being freed joins that entry, which then stays held,
+so the descriptor RAM is never read for a parent in the cycle of its
+write-back. A request is not accepted while no entry is
+free and its parent may not be held, which is decided from registered
+state only (a free entry exists, or the request parent equals the parent
+of one of the last two acceptances), so ready does not depend on a lookup
+of all held parents.
+
+Every change is made in the entry in place at the end of X. Counts and
+minimum ranks come from the edited rows, minimum keys from the first key
+of the edited sorted key arrays, and structural changes are applied by
+pointer. A split inserts the new sublist after the slot holding the split
+pointer, and a freed sublist removes the slot holding its pointer. Slot
+vectors of younger operations on the parent in D and E are shifted at the
+same slot in the same cycle (one bit inserted as dirty, or one bit
+removed), so that their slot numbers stay aligned with the entry. From P on
+an operation works by pointer, so a later shift cannot spoil it.
+
+With same-parent operations one slot apart, the entry read in D by
+operation n + 1 already holds the changes of every operation up to n - 3.
+Operations n - 2 and n - 1 have marked their sublists dirty in P, and the
+plan of operation n, made in the same cycle, is merged in E. In N the entry
+holds every change of every older operation on the parent, so the
+structural plan of N uses exact counts.
+
+6.3 Dirty sublists and compare lanes
+------------------------------------
+
+A sublist is dirty from the P stage of the operation that may change it
+until the end of that operation's X stage. P marks the operation's lanes
+dirty, and also the sublists it may change through the structure step: the
+right neighbour of a push target that is or may become full (the spill
+target) and both neighbours of a full sublist that loses an entry (the
+borrow sources). An operation treats every dirty sublist as a candidate
+whatever its stale summary says. Its lanes are, in chain order:
+
+* for DEQ and PUSH_DEQ, every dirty sublist before the first clean sublist
+  whose minimum key precedes or equals the key, then that clean sublist,
+  and the clamp candidates of section 6.6 that are not already lanes;
+* for PUSH and the push of PUSH_DEQ, the clean sublist chosen by rank and
+  every dirty sublist between it and the next clean sublist;
+* for EXTRACT, the sublist of section 6.4 that holds the id;
+* for DEQ_HEAD, the first sublist of the chain.
+
+The engine has ``LANES`` row compare lanes. The source of every row an
+operation uses, lanes and neighbours alike, is fixed in the last cycle the
+operation spends in P, from the cycle distance to the operation that last
+marked the sublist, as listed in the following table.
+
+================= ==========================================================
+Distance          Row compared in L
+================= ==========================================================
+None (clean)      Row read from the RAM
+2 cycles          That operation's pre-edit row, with its removal and
+                  insert positions applied
+3 or 4 cycles     That operation's edited row, from its X output registers
+                  or the write buffer
+5 or more cycles  Row read from the RAM (written back in time)
+================= ==========================================================
+
+The pre-edit row of an operation is the row it compared itself: its own row
+buffer entry when it read the RAM, or the edited row of the operation before
+it, which the write buffer still holds in the younger operation's L and X.
+The delta of the operation two cycles ahead is known at the end of its N
+stage, the cycle before the younger operation's L stage. A row that came
+from that operation is replaced in the row buffer in N by its edited row,
+which is registered at the end of its X stage, so that X always edits the
+current contents. A delta removes at most one position and inserts at most
+one entry per row, so L compares the pre-edit row, shifts the compare
+vectors by one place at each position, and compares the inserted entry on
+its own. An entry that the older operation moves out of a lane (the spill
+of a split, or the entry taken by a borrow) is compared as part of that lane
+in its new place. The pick in N takes the first entry in chain order over
+all lanes, so one row compare over the dirty candidates and the first clean
+one gives the exact result.
+
+An operation waits in P only when its lanes exceed ``LANES``, and each cycle
+of the wait raises ``perf_hazard_stall``. The wait holds the stages A to P
+of the engine, and the stages from R on keep moving.
+
+Besides its lanes, P reads the left and right neighbours of the first lane,
+which is the winner's sublist in the common case. When N picks a winner in
+another lane and its borrow needs a neighbour that was not read, X removes
+the winner and leaves the repair to a fix-up operation on the same parent.
+The fix-up takes the P slot of the next operation on the parent, which is
+held for one slot (two cycles, counted as a wait), so that operations on
+the parent stay an even number of cycles apart. The fix-up marks the pair
+and its neighbours dirty and plans in its own N from exact counts. It
+borrows one entry, or merges the pair when the two fit in one sublist, and
+when the pair is still partly full after its X another fix-up follows.
+Until then the chain may hold two adjacent partial sublists, and every
+younger operation on the parent treats both as dirty.
+
+6.4 Entries pushed or moved in flight
+-------------------------------------
+
+The held entry keeps the ids that operations in flight move between
+sublists (the pushed entry, a spilled tail and a borrowed entry, at most two
+per operation) with their new pointers, from the end of the mover's N
+stage until its location writes. EXTRACT looks its id up there in P and
+takes the newest pointer found, and otherwise the location table. A mover
+two cycles ahead ends its N after that P, so an EXTRACT whose sublist is
+dirty by that operation also compares its id against both rows of the
+mover, which costs only the id compares. EXTRACT never writes the location
+table, so it cannot undo a later move.
+
+
+An entry pushed by an older operation is part of its target sublist's
+forwarded row from the end of that operation's N stage, where its position
+is known. A younger decision that takes it extracts it from that row like
+any other entry, with the normal borrow and merge. An insert is never
+cancelled. A PUSH_DEQ whose pushed entry loses its compare and lands in a
+sublist other than the winner's edits both rows in the same pass, so no
+operation makes a second pass.
+
+6.5 Freed sublists
+------------------
+
+A sublist emptied in X is removed from its chain in the held entry and
+placed in a hold list with the number of the newest operation accepted at
+that time. It goes to nmt_pool only when every operation up to that number
+has passed W. P reserves a new sublist from nmt_pool for a push whose
+target or spill target is dirty, and returns it at W when it was not used.
+A younger operation on the same parent that planned a push or a spill into
+the freed pointer finds the pointer in the hold list in N. It then
+keeps the sublist, inserts it back in the chain at the place it had and
+clears the hold, so the free is dropped. A freed pointer is therefore never
+live in two chains, and a row is never written after it has been given to
+another parent.
+
+6.6 Clamp in the same pass
+--------------------------
+
+Each held entry keeps the ``KEPT`` (6) smallest sublist minimum keys of its
+parent with their pointers, ordered by key and then by chain position. A
+pipelined minimum tree over the held descriptor runs in every cycle and
+breaks ties toward the earlier slot, and its result refills the kept set
+five cycles later. At the end of X the operation updates the kept set from
+the exact new minimums of the sublists it changed, so a sublist whose
+minimum rises is placed again by its new key when that stays below the
+largest kept key. The kept set therefore loses at most one valid entry per
+slot and is refilled within three slots.
+
+The clamp candidates of a decision are every dirty sublist and the first
+clean sublist of the kept set. A dirty sublist contributes the first key of
+its forwarded sorted key array. The clamp key m is the smallest of the
+candidates' minimums, the pushed entry's key and the pending key, with
+ties to the earlier chain position. Every decision compares its first
+eligible sublist and the clamp candidates in L and chooses in N: the
+eligible winner when it exists or when a pending entry is eligible, and
+otherwise the first entry in chain order holding m. A clamped decision
+whose kept set holds no clean valid entry waits in P, counted as a hazard
+wait.
+
+6.7 Row banks and writes
+------------------------
+
+Rows are read in P and R and written in W. At most two lanes of an
+operation are read from the RAM (its first clean lane and a clean clamp
+candidate), and at most two neighbours. P reserves for the operation one
+read port per bank in its own cycle and one in R, and the bank write ports
+of W, so that reads and writes of different operations never conflict. A
+third row of one operation in one bank is not read: a neighbour is then
+dropped and a borrow it would serve falls to the fix-up of section 6.3. An
+operation whose rows would take a port that an older operation has
+reserved waits in P, and that wait raises ``perf_bank_stall``. Rows written
+in W stay in the write buffer for two more cycles because a read of the
+same row in the same cycle returns the old contents.
+
+6.8 Wait conditions
+-------------------
+
+An operation waits only in the cases listed in the following table, and
+every wait is counted.
+
+=============================================== ============= ===================
+Condition                                       Where         Counter
+=============================================== ============= ===================
+Request on the parent accepted one cycle before Port          perf_hazard_stall
+No free held entry for a parent not held        Port          perf_hazard_stall
+More candidate sublists than ``LANES``          P             perf_hazard_stall
+Fix-up takes the slot of the next operation     P             perf_hazard_stall
+Clamp with no clean kept minimum                P             perf_hazard_stall
+Bank read or write port taken                   P             perf_bank_stall
+No free sublist for a split or a new sublist    P             perf_bank_stall
+=============================================== ============= ===================
+
+7. Present implementation
+=========================
+
+The RTL implements the ports and the behaviour of sections 3 and 4, but not
+yet the pipeline of section 6. It keeps one operation per parent in flight.
+An accepted request waits in a held register until the previous operation
+on its parent has left the pipeline, so a second operation on one parent
+starts about 20 cycles after the first. The lookup of the parents in flight
+is made from the held register, never from the request ports. The
+mechanisms of sections 5 and 6 are listed in the following table with their
+state in the RTL.
+
+================================== ==========================================
+Mechanism                          Present RTL
+================================== ==========================================
+Same-parent operations one slot    Not built. Operations on one parent are
+apart (6.1)                        serialized as described above.
+Held descriptors, updated in place Not built. The descriptor is read when the
+by pointer (6.2)                   operation starts and read again before
+                                   its update, and no copy travels past the
+                                   plan stage.
+Dirty sublists, compare lanes,     Not built, and not needed while operations
+forwarded rows and fix-ups (6.3)   on one parent are serialized.
+Moved ids for EXTRACT (6.4)        Not built. EXTRACT reads the location
+                                   table after every earlier operation on
+                                   its parent has finished.
+PUSH_DEQ in one pass (6.4)         Not built. A pushed entry that loses and
+                                   belongs to another sublist is inserted
+                                   by a second pass (``perf_replay``).
+Freed sublist hold (6.5)           Not built. A sublist is freed at its
+                                   write-back, which is safe while
+                                   operations are serialized.
+Kept minimums and clamp in the     Partly built. The clamp uses a pipelined
+same pass (6.6)                    minimum tree over the descriptor, exact
+                                   because of the serialization. The pending
+                                   set of section 4.2 is built.
+Sorted key arrays (5)              Not built. The minimum key of an edited
+                                   row comes from a six-stage tree after the
+                                   write, and rows are 4,096 bits.
+Rows registered only where they    Partly built. Rows are compared as they
+land, are edited and wait (6.1)    land, then kept in two pipeline copies,
+                                   and in hold registers while a bank
+                                   conflict or a write holds the pipeline.
+                                   One stall signal holds every stage.
+Ready without a parent lookup      Built.
+(6.2)
+Pushed-id bits for EXTRACT (5)     Built.
+Parameters ``HELD``, ``LANES``     Not present.
+and ``KEPT``
+================================== ==========================================

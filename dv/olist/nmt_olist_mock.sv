@@ -70,10 +70,12 @@ module nmt_olist_mock
   // List behaviour
   // --------------------------------------------------------------------------
   function automatic void apply(input olist_op_e op, input int parent, input olist_entry_t entry,
-                                input key_t key, inout response_t rsp);
+                                input key_t key, input bit pend_valid, input bit pend_eligible,
+                                input key_t pend_key, inout response_t rsp);
     olist_entry_t previous [$];
     int           at;
     key_t         smallest;
+    bit           clamp;
     int           count;
 
     count = lists[parent].size();
@@ -116,14 +118,19 @@ module nmt_olist_mock
       default: ;
     endcase
 
-    if ((op == OL_DEQ || op == OL_PUSH_DEQ) && rsp.status == OLS_OK) begin
-      smallest = lists[parent][0].key;
+    if (op == OL_DEQ || (op == OL_PUSH_DEQ && rsp.status == OLS_OK)) begin
+      smallest = pend_valid ? pend_key : key;
+      if (lists[parent].size() > 0 && !pend_valid) smallest = lists[parent][0].key;
       foreach (lists[parent][i])
       if (key_lt(lists[parent][i].key, smallest)) smallest = lists[parent][i].key;
-      if (key_le(rsp.key, smallest)) rsp.key = smallest;
+      clamp = (lists[parent].size() > 0 || pend_valid) && !(pend_valid && pend_eligible);
+      if (clamp && key_le(rsp.key, smallest)) rsp.key = smallest;
+      rsp.status = OLS_EMPTY;
+      rsp.entry  = '0;
       for (int i = 0; i < lists[parent].size(); i++) begin
         if (key_le(lists[parent][i].key, rsp.key)) begin
-          rsp.entry = lists[parent][i];
+          rsp.entry  = lists[parent][i];
+          rsp.status = OLS_OK;
           lists[parent].delete(i);
           break;
         end
@@ -184,7 +191,8 @@ module nmt_olist_mock
         rsp.tag    = mnt_take ? bus.mnt_tag : bus.dec_tag;
         rsp.due    = now + 3 + int'(rsp.parent % 5);
         apply(rsp.op, int'(rsp.parent), mnt_take ? bus.mnt_entry : bus.dec_entry,
-              mnt_take ? bus.mnt_key : bus.dec_key, rsp);
+              mnt_take ? bus.mnt_key : bus.dec_key, !mnt_take && bus.dec_pend_valid,
+              bus.dec_pend_eligible, bus.dec_pend_key, rsp);
         pending.push_back(rsp);
       end
 

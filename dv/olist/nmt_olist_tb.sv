@@ -74,6 +74,13 @@ module nmt_olist_tb
   import "DPI-C" function int olm_count(input int parent);
   import "DPI-C" function int olm_total();
   import "DPI-C" function int olm_find(input int id);
+  import "DPI-C" function void olm_pending(
+    input int valid,
+    input int eligible,
+    input int key
+  );
+  import "DPI-C" function int olm_last_position();
+  import "DPI-C" function int olm_min_key(input int parent);
   import "DPI-C" function int olm_spread(
     input int parent,
     input int ref_key
@@ -150,6 +157,10 @@ module nmt_olist_tb
     logic [23:0] rank;
     logic [23:0] key;
     logic [23:0] req_key;
+    logic        stream;
+    logic        pend_valid;
+    logic        pend_eligible;
+    logic [23:0] pend_key;
   } request_t;
 
   request_t        dec_q     [$];
@@ -185,6 +196,7 @@ module nmt_olist_tb
   // --------------------------------------------------------------------------
   int unsigned errors;
   int unsigned cycle;
+  bit          trace;
 
   int unsigned kind_errors[string];
 
@@ -259,6 +271,7 @@ module nmt_olist_tb
   int                  exp_head_count     [   TAGS];
   olist_entry_t        exp_head_entry     [   TAGS] [HEAD_N];
   int                  exp_seq            [   TAGS];
+  bit                  offered_stream     [   TAGS];
   int                  exp_pushed         [   TAGS];
   int unsigned         exp_cycle          [   TAGS];
 
@@ -325,18 +338,19 @@ module nmt_olist_tb
   // --------------------------------------------------------------------------
   function void accept(input int port, input int op, input int parent, input olist_entry_t entry,
                        input int req_key, input int tag);
-    int code;
-    int status;
-    int out_id;
-    int out_rank;
-    int out_key;
-    int out_req_key;
-    int defined;
-    int head_changed;
-    int head_count;
-    int id;
-    int rank;
-    int key;
+    int    code;
+    int    status;
+    int    out_id;
+    int    out_rank;
+    int    out_key;
+    int    out_req_key;
+    int    defined;
+    int    head_changed;
+    int    head_count;
+    string pending_text;
+    int    id;
+    int    rank;
+    int    key;
 
     if (tag_state[tag] != TAG_OFFERED) begin
       fail($sformatf("accepted tag %0d that the testbench did not offer", tag));
@@ -346,6 +360,9 @@ module nmt_olist_tb
       return;
     end
 
+    if (port == DEC && bus.dec_pend_valid) begin
+      olm_pending(1, int'(bus.dec_pend_eligible), int'(bus.dec_pend_key));
+    end
     code = olm_apply(
         op,
         parent,
@@ -367,6 +384,17 @@ module nmt_olist_tb
       $fatal(1, "stimulus error");
     end
 
+    if (trace) begin
+      pending_text = "";
+      if (port == DEC && bus.dec_pend_valid) begin
+        pending_text = $sformatf(" pending %0d 0x%06x", bus.dec_pend_eligible, bus.dec_pend_key);
+      end
+      $display("cycle %0d accept tag %0d op %0d parent %0d %s key 0x%06x%s", cycle, tag, op,
+               parent, entry_text(int'(entry.id), int'(entry.rank), int'(entry.key)),
+               req_key & KEY_MASK, pending_text);
+      $display("  expect status %0d %s key 0x%06x", status, entry_text(out_id, out_rank, out_key),
+               out_req_key);
+    end
     accepted++;
     op_seen[op]++;
     if (olm_total() > peak_total) peak_total = olm_total();
@@ -396,9 +424,13 @@ module nmt_olist_tb
       exp_head_entry[tag][i] = '{id: entry_id_t'(id), rank: key_t'(rank), key: key_t'(key)};
     end
 
-    if (op == OL_PUSH) begin
+    if (op == OL_PUSH && !offered_stream[tag]) begin
       pending_push[parent]--;
       pending_total--;
+    end
+    if (offered_stream[tag]) begin
+      stream_note(op, parent, int'(entry.id), req_key, status, out_id, out_req_key,
+                  olm_last_position());
     end
     if ((op == OL_PUSH || op == OL_PUSH_DEQ) && olm_find(int'(entry.id)) < 0) begin
       id_give(int'(entry.id));
@@ -419,6 +451,11 @@ module nmt_olist_tb
     end
     parent = exp_parent[tag];
     responses++;
+    if (trace) begin
+      $display("cycle %0d response tag %0d status %0d %s key 0x%06x", cycle, tag,
+               int'(bus.rsp_status), entry_text(int'(bus.rsp_entry.id), int'(bus.rsp_entry.rank),
+                                                int'(bus.rsp_entry.key)), int'(bus.rsp_key));
+    end
     status_seen[exp_status[tag]]++;
 
     if (int'(bus.rsp_op) != exp_op[tag] || int'(bus.rsp_parent) != parent) begin
@@ -543,6 +580,9 @@ module nmt_olist_tb
         OL_DEQ, OL_EXTRACT, OL_DEQ_HEAD: net_listed[int'(bus.rsp_entry.id)]--;
         default:                         ;
       endcase
+    end else if (int'(bus.rsp_status) == OLS_EMPTY && exp_op[tag] == OL_PUSH_DEQ) begin
+      // A pending entry won, so the pushed entry stays listed
+      net_listed[exp_pushed[tag]]++;
     end
 
     observed.push_back({8'(parent), 4'(int'(bus.rsp_status)), 4'(0), 16'(bus.rsp_entry.id)});
@@ -631,6 +671,7 @@ module nmt_olist_tb
   int cross_percent;  // requests sent through the other port
   int clamp_percent;  // DEQ keys placed before the window
   int badop_percent;
+  int pend_percent;  // decisions that carry a pending set
   int weight_push;
   int weight_deq;
   int weight_push_deq;
@@ -650,6 +691,7 @@ module nmt_olist_tb
     cross_percent   = 15;
     clamp_percent   = 10;
     badop_percent   = 1;
+    pend_percent    = 0;
     weight_push     = 30;
     weight_deq      = 25;
     weight_push_deq = 25;
@@ -683,12 +725,14 @@ module nmt_olist_tb
     int       id;
     id = id_take();
     if (id < 0) $fatal(1, "id pool exhausted");
+    r         = '0;
     r.op      = 3'(op);
     r.parent  = 16'(parent);
     r.id      = 16'(id);
     r.rank    = 24'(rank);
     r.key     = 24'(key);
     r.req_key = 24'(req_key);
+    r.stream  = 1'b0;
     if (op == OL_PUSH) begin
       pending_push[parent]++;
       pending_total++;
@@ -761,15 +805,30 @@ module nmt_olist_tb
 
     rank = equal_ranks ? base[parent] : window_value(parent);
     case (op)
-      OL_PUSH:     return make_push(op, parent, rank, window_value(parent), 0);
-      OL_PUSH_DEQ: return make_push(op, parent, rank, window_value(parent), deq_key(parent));
-      OL_DEQ:      return make_request(op, parent, 0, deq_key(parent));
-      OL_EXTRACT:  return make_request(op, parent, extract_target(parent), 0);
-      default:     return make_request(op, parent, 0, 0);
+      OL_PUSH: return make_push(op, parent, rank, window_value(parent), 0);
+      OL_PUSH_DEQ:
+      return with_pending(port, make_push(op, parent, rank, window_value(parent), deq_key(parent)));
+      OL_DEQ: return with_pending(port, make_request(op, parent, 0, deq_key(parent)));
+      OL_EXTRACT: return make_request(op, parent, extract_target(parent), 0);
+      default: return make_request(op, parent, 0, 0);
     endcase
   endfunction
 
+  // The pending set exists on the decision port only. Its key is drawn like a
+  // decision key, and its eligibility follows from it as the caller's would.
+  function request_t with_pending(input int port, input request_t r);
+    if (port != DEC || pend_percent == 0 || !chance(pend_percent)) return r;
+    r.pend_valid    = 1'b1;
+    r.pend_key      = 24'(deq_key(int'(r.parent)));
+    r.pend_eligible = key_le(r.pend_key, r.req_key);
+    return r;
+  endfunction
+
   function void generate_requests();
+    if (stream_budget > 0 && dec_q.size() == 0) begin
+      dec_q.push_back(stream_request());
+      stream_budget--;
+    end
     if (random_budget > 0 && dec_q.size() < 2) begin
       dec_q.push_back(random_request(DEC));
       random_budget--;
@@ -797,19 +856,23 @@ module nmt_olist_tb
     next          = ((port == DEC) ? dec_q.size() : mnt_q.size()) > 0 && !chance(gap_percent[port]);
     tag           = next ? tag_take() : -1;
     if (tag >= 0) begin
-      r                 = (port == DEC) ? dec_q.pop_front() : mnt_q.pop_front();
-      tag_state[tag]    = TAG_OFFERED;
-      offered[port]     = 1'b1;
-      offered_tag[port] = tag;
+      r                   = (port == DEC) ? dec_q.pop_front() : mnt_q.pop_front();
+      tag_state[tag]      = TAG_OFFERED;
+      offered_stream[tag] = r.stream;
+      offered[port]       = 1'b1;
+      offered_tag[port]   = tag;
     end
     if (port == DEC) begin
       bus.dec_valid <= offered[port];
       if (offered[port]) begin
-        bus.dec_op     <= olist_op_e'(r.op);
-        bus.dec_parent <= PARENT_W'(r.parent);
-        bus.dec_entry  <= '{id: r.id, rank: r.rank, key: r.key};
-        bus.dec_key    <= r.req_key;
-        bus.dec_tag    <= TAG_W'(tag);
+        bus.dec_op            <= olist_op_e'(r.op);
+        bus.dec_parent        <= PARENT_W'(r.parent);
+        bus.dec_entry         <= '{id: r.id, rank: r.rank, key: r.key};
+        bus.dec_key           <= r.req_key;
+        bus.dec_tag           <= TAG_W'(tag);
+        bus.dec_pend_valid    <= r.pend_valid;
+        bus.dec_pend_eligible <= r.pend_eligible;
+        bus.dec_pend_key      <= r.pend_key;
       end
     end else begin
       bus.mnt_valid <= offered[port];
@@ -865,7 +928,7 @@ module nmt_olist_tb
   // Test steps
   // --------------------------------------------------------------------------
   task automatic wait_quiet();
-    while (random_budget > 0 || dec_q.size() > 0 || mnt_q.size() > 0 || offered[DEC] ||
+    while (random_budget > 0 || stream_budget > 0 || dec_q.size() > 0 || mnt_q.size() > 0 || offered[DEC] ||
            offered[MNT] || outstanding > 0 || !bus.init_done) begin
       @(posedge clk);
     end
@@ -958,6 +1021,7 @@ module nmt_olist_tb
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "mixed";
     if (!$value$plusargs("seed=%s", seed_name)) seed_name = "default";
     if (!$value$plusargs("ops=%d", ops)) ops = 20000;
+    trace     = $test$plusargs("trace");
     rng_state = name_hash(seed_name) | 64'h1;
     if (olm_create(PARENTS, MAX_KIDS, HEAD_N, int'(LOC_EN)) != 0) $fatal(1, "model set-up failed");
     settings_default();

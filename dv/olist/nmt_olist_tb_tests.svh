@@ -369,9 +369,677 @@
   endtask
 
   // --------------------------------------------------------------------------
+  // Decision streams
+  // --------------------------------------------------------------------------
+  // A stream offers a decision in every cycle and pushes each winner back a
+  // fixed number of decisions later, as the class path does with its
+  // pending set. The next request is made from the model state of the
+  // requests accepted so far.
+  localparam int STREAM_WFQ = 0;
+  localparam int STREAM_ALTERNATE = 1;
+  localparam int STREAM_CLAMP = 2;
+  localparam int FRAME_UNIT = 64;
+  localparam int VTIME_FRACTION = 8;
+  localparam longint VTIME_START = 64'h00ff_f000;
+
+  int          stream_budget;
+  int          stream_kind;
+  int          stream_parents;
+  int          stream_lag;
+  int          stream_slow;
+  int          stream_fill;
+  int          frame_length;
+  int          flow_weight     [ ID_SPACE];
+  longint      flow_start      [ ID_SPACE];
+  longint      flow_finish     [ ID_SPACE];
+  int          waiting         [  PARENTS] [$];
+  longint      vtime           [  PARENTS];
+  longint      key_history     [  PARENTS] [$];
+  int          weight_sum      [  PARENTS];
+  int          stream_made     [  PARENTS];
+  int          last_block      [  PARENTS];
+  int          last_pushed     [  PARENTS];
+
+  int unsigned stream_decisions;
+  int unsigned stream_clamps;
+  int unsigned stream_switches;
+  int unsigned stream_deep;
+  int unsigned stream_took_pushed;
+
+  function void stream_reset(input int kind, input int parents, input int lag);
+    stream_budget  = 0;
+    stream_kind    = kind;
+    stream_parents = parents;
+    stream_lag     = lag;
+    stream_slow    = 1;
+    stream_fill    = 3 * ENTRIES + ENTRIES / 2;
+    frame_length   = 0;
+    for (int p = 0; p < int'(PARENTS); p++) begin
+      waiting[p].delete();
+      key_history[p].delete();
+      vtime[p]       = VTIME_START << VTIME_FRACTION;
+      weight_sum[p]  = 0;
+      stream_made[p] = 0;
+      last_block[p]  = -1;
+      last_pushed[p] = -1;
+    end
+    stream_statistics_reset();
+  endfunction
+
+  function void stream_statistics_reset();
+    stream_decisions   = 0;
+    stream_clamps      = 0;
+    stream_switches    = 0;
+    stream_deep        = 0;
+    stream_took_pushed = 0;
+  endfunction
+
+  function void id_claim(input int id);
+    int at;
+    at = free_at[id];
+    if (at < 0) return;
+    free_count--;
+    free_ids[at]          = free_ids[free_count];
+    free_at[free_ids[at]] = at;
+    free_at[id]           = -1;
+  endfunction
+
+  function request_t stream_entry(input int op, input int parent, input int id, input longint rank,
+                                  input longint key, input longint req_key);
+    request_t r;
+    r         = '0;
+    r.op      = 3'(op);
+    r.parent  = 16'(parent);
+    r.id      = 16'(id);
+    r.rank    = 24'(rank);
+    r.key     = 24'(key);
+    r.req_key = 24'(req_key);
+    r.stream  = 1'b1;
+    return r;
+  endfunction
+
+  // Tag advance of one frame at the flow weight, of frame_length units or of
+  // 1 to 16 units when frame_length is 0
+  function longint frame_tag(input int id);
+    int units;
+    units = (frame_length > 0) ? frame_length : 1 + int'(rnd(16));
+    return longint'(units * FRAME_UNIT * 64 / flow_weight[id]);
+  endfunction
+
+  // Full-width value of a 24-bit key that lies within 2^23 of a reference
+  function longint unwrap(input int key, input longint reference);
+    int diff;
+    diff = (key - int'(reference)) & KEY_MASK;
+    if (diff >= (1 << 23)) diff -= 1 << 24;
+    return reference + longint'(diff);
+  endfunction
+
+  function longint lagged_key(input int parent);
+    if (key_history[parent].size() > 0) return key_history[parent][0] >>> VTIME_FRACTION;
+    return vtime[parent] >>> VTIME_FRACTION;
+  endfunction
+
+  // Clamp stream. Most decision keys lie before every listed key, so the
+  // winner is the first entry holding the smallest key. Half of the pushed
+  // entries carry a new smallest key and go with a key under which every
+  // entry is eligible, so they stay listed and the next clamped decision
+  // must take them.
+  function request_t clamp_request(input int parent);
+    int count;
+    int smallest;
+    int clamp_key;
+    int open_key;
+    int id;
+    count     = olm_count(parent);
+    smallest  = (count > 0) ? olm_min_key(parent) : base[parent];
+    clamp_key = (smallest - 50 - int'(rnd(100))) & KEY_MASK;
+    open_key  = (smallest + 2 * span + int'(rnd(span))) & KEY_MASK;
+    if (count > stream_fill + 4 || (count > 0 && chance(10))) begin
+      return stream_pending(smallest, stream_entry(OL_DEQ, parent, 0, 0, 0,
+                                                   chance(70) ? clamp_key : open_key));
+    end
+    id = id_take();
+    if (id < 0) $fatal(1, "id pool exhausted");
+    if (count < stream_fill - 4 || count == 0) begin
+      return stream_entry(OL_PUSH, parent, id, window_value(parent),
+                          (smallest - 1 - int'(rnd(4))) & KEY_MASK, 0);
+    end
+    if (chance(50)) begin
+      return stream_pending(smallest, stream_entry(OL_PUSH_DEQ, parent, id, window_value(parent),
+                                                   (smallest - 1 - int'(rnd(4))) & KEY_MASK,
+                                                   open_key));
+    end
+    return stream_pending(smallest, stream_entry(OL_PUSH_DEQ, parent, id, window_value(parent),
+                                                 (smallest + int'(rnd(span))) & KEY_MASK,
+                                                 clamp_key));
+  endfunction
+
+  // Pending set with a key near the smallest listed key
+  function request_t stream_pending(input int smallest, input request_t r);
+    if (pend_percent == 0 || !chance(pend_percent)) return r;
+    r.pend_valid    = 1'b1;
+    r.pend_key      = 24'(smallest - 60 + int'(rnd(120)));
+    r.pend_eligible = key_le(r.pend_key, r.req_key);
+    return r;
+  endfunction
+
+  function request_t stream_request();
+    int     parent;
+    int     id;
+    longint key;
+    parent = (stream_parents == 1) ? 0 : int'(rnd(stream_parents));
+    if (stream_kind == STREAM_CLAMP) return clamp_request(parent);
+
+    if (stream_kind == STREAM_ALTERNATE) begin
+      // Even decisions see every entry eligible, odd ones only early keys
+      key = base[parent] + ((stream_made[parent] % 2 == 0) ? 8000 : 100);
+    end else begin
+      key = lagged_key(parent);
+    end
+    stream_made[parent]++;
+    if (waiting[parent].size() == 0) return stream_entry(OL_DEQ, parent, 0, 0, 0, key);
+    id = waiting[parent].pop_front();
+    id_claim(id);
+    return stream_entry(OL_PUSH_DEQ, parent, id, flow_finish[id], flow_start[id], key);
+  endfunction
+
+  // Called at acceptance, after the model has applied the request
+  function void stream_note(input int op, input int parent, input int pushed, input int req_key,
+                            input int status, input int winner, input int clamped,
+                            input int position);
+    int     block;
+    longint advance;
+    longint floor;
+    if (op != OL_DEQ && op != OL_PUSH_DEQ) return;
+    stream_decisions++;
+    if (status != OLS_OK) return;
+
+    if (clamped != (req_key & KEY_MASK)) stream_clamps++;
+    if (position >= int'(ENTRIES)) stream_deep++;
+    block = position / int'(ENTRIES);
+    if (last_block[parent] >= 0 && block != last_block[parent]) stream_switches++;
+    last_block[parent] = block;
+    if (winner == last_pushed[parent]) stream_took_pushed++;
+    last_pushed[parent] = (op == OL_PUSH_DEQ && winner != pushed) ? pushed : -1;
+
+    case (stream_kind)
+      STREAM_CLAMP: ;
+      STREAM_ALTERNATE: begin
+        alternate_requeue(winner);
+        waiting[parent].push_back(winner);
+      end
+      default: begin
+        // V is clamped up to the returned key, then advances by L x sigma
+        floor = unwrap(clamped, vtime[parent] >>> VTIME_FRACTION) <<< VTIME_FRACTION;
+        if (floor > vtime[parent]) vtime[parent] = floor;
+        advance = ((flow_finish[winner] - flow_start[winner]) * flow_weight[winner]) <<<
+            VTIME_FRACTION;
+        vtime[parent] += advance / weight_sum[parent] / stream_slow;
+        key_history[parent].push_back(vtime[parent]);
+        while (key_history[parent].size() > stream_lag) void'(key_history[parent].pop_front());
+        flow_start[winner] = flow_finish[winner];
+        flow_finish[winner] += frame_tag(winner);
+        waiting[parent].push_back(winner);
+      end
+    endcase
+  endfunction
+
+  // Lists count flows on each of the first parents, with S at the virtual
+  // time, cycling through the given weights, and keeps the first stream_lag
+  // flows of each parent waiting. Parents are interleaved.
+  task automatic stream_flows(input int parents, input int count, input int weights[$]);
+    int id;
+    for (int i = 0; i < count; i++) begin
+      for (int parent = 0; parent < parents; parent++) begin
+        id = id_take();
+        if (id < 0) $fatal(1, "id pool exhausted");
+        flow_weight[id] = weights[i%weights.size()];
+        weight_sum[parent] += flow_weight[id];
+        flow_start[id] = vtime[parent] >>> VTIME_FRACTION;
+        flow_finish[id] = flow_start[id] + frame_tag(id);
+        if (i < stream_lag) waiting[parent].push_back(id);
+        else put(DEC, stream_entry(OL_PUSH, parent, id, flow_finish[id], flow_start[id], 0));
+      end
+    end
+    wait_quiet();
+  endtask
+
+  // Gives back the waiting flows and empties the stream parents
+  task automatic stream_end();
+    for (int parent = 0; parent < stream_parents; parent++) begin
+      while (waiting[parent].size() > 0) id_give(waiting[parent].pop_front());
+      empty_parent(parent);
+    end
+  endtask
+
+  task automatic run_stream(input int count);
+    stream_budget = count;
+    wait_quiet();
+  endtask
+
+  function void stream_summary(input string name);
+    $display("%s: %0d decisions, %0d clamped, %0d winners past the first %0d entries,",
+             name, stream_decisions, stream_clamps, stream_deep, ENTRIES);
+    $display("  %0d winners in another %0d-entry block than the one before, %0d took the entry",
+             stream_switches, ENTRIES, stream_took_pushed);
+    $display("  pushed by the decision before");
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Layouts
+  // --------------------------------------------------------------------------
+  // Pushes in rising rank order fill sublists from the front, so the list is
+  // cut into full sublists and one partly full tail. Entry i gets rank
+  // base + 16 i, and keys[i] when given.
+  task automatic fill_ascending(input int port, input int parent, input int count,
+                                input int keys[$]);
+    for (int i = 0; i < count; i++) begin
+      put_push(port, OL_PUSH, parent, base[parent] + 16 * i,
+               (i < keys.size()) ? keys[i] : base[parent], 0);
+    end
+  endtask
+
+  function int layout_rank(input int parent, input int index);
+    return (base[parent] + 16 * index) & KEY_MASK;
+  endfunction
+
+  // Rank strictly inside sublist block of an ascending layout
+  function int rank_inside(input int parent, input int block);
+    return (layout_rank(parent, block * ENTRIES + int'(rnd(ENTRIES - 1))) + 8) & KEY_MASK;
+  endfunction
+
+  // Removes every entry of a parent with back-to-back requests
+  task automatic empty_parent(input int parent);
+    int ids[$];
+    int count;
+    count = olm_count(parent);
+    for (int i = 0; i < count; i++) ids.push_back(id_at(parent, i));
+    ids.shuffle();
+    if (LOC_EN && chance(50)) begin
+      foreach (ids[i]) put(DEC, make_request(OL_EXTRACT, parent, ids[i], 0));
+    end else begin
+      for (int i = 0; i < count; i++) put(DEC, make_request(OL_DEQ_HEAD, parent, 0, 0));
+    end
+    wait_quiet();
+    while (olm_count(parent) > 0) begin
+      put(DEC, make_request(OL_DEQ_HEAD, parent, 0, 0));
+      wait_quiet();
+    end
+  endtask
+
+  function void back_to_back();
+    gap_percent[DEC] = 0;
+    gap_percent[MNT] = 0;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Winners alternating between sublists
+  // --------------------------------------------------------------------------
+  // The list holds 2 x ENTRIES entries with late keys, then ENTRIES with
+  // early keys, then ENTRIES / 2 more late ones, each group in its own rank
+  // range. The decision key alternates, so one decision takes the first
+  // entry and the next the first early one, at least a sublist further on.
+  // Each winner goes back to the end of its own group with a rank advance
+  // set by its weight, so the groups keep their sizes.
+  localparam int ALTERNATE_GAP = 1 << 20;
+  localparam int ALTERNATE_LATE = 4000;
+  localparam int ALTERNATE_SIZE = 3 * ENTRIES + ENTRIES / 2;
+
+  longint group_last[2];
+
+  function void alternate_requeue(input int id);
+    int early;
+    early = (flow_start[id] == longint'(base[0])) ? 1 : 0;
+    group_last[early] += longint'(16 * 32 / flow_weight[id]);
+    flow_finish[id] = group_last[early];
+  endfunction
+
+  task automatic alternate_setup();
+    int     id;
+    int     group;
+    longint rank;
+    longint key;
+    stream_reset(STREAM_ALTERNATE, 1, 3);
+    for (int i = 0; i < ALTERNATE_SIZE + 3; i++) begin
+      group = (i < 2 * int'(ENTRIES)) ? 0 : ((i < 3 * int'(ENTRIES)) ? 1 : 2);
+      if (i >= ALTERNATE_SIZE) group = (i % 2 == 0) ? 0 : 1;
+      key = base[0] + ((group == 1) ? 0 : ALTERNATE_LATE);
+      rank = base[0] + longint'(group) * ALTERNATE_GAP + 16 * i;
+      id = id_take();
+      if (id < 0) $fatal(1, "id pool exhausted");
+      flow_weight[id] = (i % 3 == 0) ? 1 : ((i % 3 == 1) ? 8 : 32);
+      flow_start[id] = key;
+      if (i < ALTERNATE_SIZE) begin
+        flow_finish[id] = rank;
+        if (group < 2) group_last[group] = rank;
+        put(DEC, stream_entry(OL_PUSH, 0, id, rank, key, 0));
+      end else begin
+        // Three waiting entries start the re-push chain
+        alternate_requeue(id);
+        waiting[0].push_back(id);
+      end
+    end
+    wait_quiet();
+    stream_made[0] = 0;
+  endtask
+
+  task automatic test_alternate(input int count);
+    back_to_back();
+    alternate_setup();
+    run_stream(count);
+    stream_summary("alternate");
+    if (stream_switches * 4 < stream_decisions * 3) begin
+      fail($sformatf("only %0d of %0d winners changed block", stream_switches, stream_decisions));
+    end
+    stream_end();
+
+    stream_reset(STREAM_WFQ, 1, 4);
+    stream_flows(1, 3 * ENTRIES + ENTRIES / 2, '{1, 2, 8, 32, 64});
+    run_stream(count);
+    stream_summary("mixed-weight WF2Q+");
+    stream_end();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Split and borrow back to back
+  // --------------------------------------------------------------------------
+  // Sublists S0 to S2 full and a partly full S3, or none; then a short
+  // back-to-back sequence that splits and borrows on neighbouring sublists,
+  // or extracts an entry that a split or borrow has just moved.
+  task automatic test_split_borrow(input int rounds);
+    int p;
+    int tail;
+    int count;
+    back_to_back();
+    for (int round = 0; round < rounds; round++) begin
+      p = round % int'(PARENTS);
+      tail = (round % 5 == 0) ? 0 : ((round % 5 == 1) ? 1 : int'(rnd(ENTRIES)));
+      count = 3 * ENTRIES + tail;
+      fill_ascending(DEC, p, count, '{});
+      wait_quiet();
+
+      case (round % 6)
+        0: begin
+          // Split into a new sublist, then borrow from it at once
+          put_push(DEC, OL_PUSH, p, rank_inside(p, 1), base[p], 0);
+          put(DEC, make_request(OL_EXTRACT, p, id_at(p, ENTRIES + rnd(ENTRIES - 1)), 0));
+          put_push(DEC, OL_PUSH, p, rank_inside(p, 1), base[p], 0);
+          put(DEC, make_request(OL_EXTRACT, p, id_at(p, 2 * ENTRIES + rnd(ENTRIES)), 0));
+        end
+        1: begin
+          // Split into the tail, borrow back, then a borrow at the front
+          put_push(DEC, OL_PUSH, p, rank_inside(p, 2), base[p], 0);
+          put(DEC, make_request(OL_EXTRACT, p, id_at(p, 2 * ENTRIES + rnd(ENTRIES - 1)), 0));
+          put(DEC, make_request(OL_EXTRACT, p, id_at(p, rnd(ENTRIES)), 0));
+          put_push(DEC, OL_PUSH, p, rank_inside(p, 0), base[p], 0);
+        end
+        2: begin
+          // One PUSH_DEQ splits S1 and takes the head of S0, the next op
+          // leaves S1 partly full between two partly full neighbours
+          put_push(DEC, OL_PUSH_DEQ, p, rank_inside(p, 1), base[p] + 16, base[p] + 16);
+          put(DEC, make_request(OL_EXTRACT, p, id_at(p, ENTRIES + rnd(ENTRIES - 1)), 0));
+          put(DEC, make_request(OL_DEQ, p, 0, base[p] + 16));
+          put_push(DEC, OL_PUSH_DEQ, p, rank_inside(p, 2), base[p] + 16, base[p] + 16);
+        end
+        3: begin
+          // A borrow that may empty the tail, then splits past it
+          put(DEC, make_request(OL_EXTRACT, p, id_at(p, 2 * ENTRIES + rnd(ENTRIES)), 0));
+          put_push(DEC, OL_PUSH, p, rank_inside(p, 2), base[p], 0);
+          put_push(DEC, OL_PUSH, p, layout_rank(p, count) + 8, base[p], 0);
+          put(DEC, make_request(OL_EXTRACT, p, id_at(p, 3 * ENTRIES - 1), 0));
+        end
+        4: begin
+          // EXTRACT of the tail that a split moved, one to three slots later
+          put_push(DEC, OL_PUSH, p, rank_inside(p, 1), base[p], 0);
+          for (int i = 0; i < (round / 6) % 3; i++) begin
+            put(DEC, make_request(OL_EXTRACT, p, id_at(p, i), 0));
+          end
+          put(DEC, make_request(OL_EXTRACT, p, id_at(p, 2 * ENTRIES - 1), 0));
+        end
+        default: begin
+          // EXTRACT of the entry that a borrow moved, one to three slots later
+          put(DEC, make_request(OL_EXTRACT, p, id_at(p, 2 * ENTRIES + rnd(ENTRIES)), 0));
+          for (int i = 0; i < (round / 6) % 3; i++) begin
+            put(DEC, make_request(OL_EXTRACT, p, id_at(p, i), 0));
+          end
+          put(DEC, make_request(OL_EXTRACT, p, id_at(p, 3 * ENTRIES), 0));
+        end
+      endcase
+
+      // Entries moved by the split are found where the location table says
+      put(DEC, make_request(OL_EXTRACT, p, id_at(p, 2 * ENTRIES - 1), 0));
+      put(DEC, make_request(OL_EXTRACT, p, id_at(p, 3 * ENTRIES - 1), 0));
+      put(DEC, make_request(OL_DEQ_HEAD, p, 0, 0));
+      put(DEC, make_request(OL_DEQ, p, 0, base[p] + 16));
+      wait_quiet();
+      empty_parent(p);
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Pushed entry after a split
+  // --------------------------------------------------------------------------
+  // Chain W (full), X (full), Y (tail). Decision A pushes e into X, which
+  // moves the tail of X on, and takes an entry elsewhere. Decision B, in the
+  // next slot, must take e: the key of e is too late for A and early enough
+  // for B, and every other key is late.
+  task automatic test_pushed_split(input int rounds);
+    int p;
+    int tail;
+    int count;
+    int late;
+    int source;
+    int keys[$];
+    int e;
+    int x_tail;
+    back_to_back();
+    for (int round = 0; round < rounds; round++) begin
+      p = round % int'(PARENTS);
+      tail = (round % 3 == 0) ? ENTRIES : 1 + int'(rnd(ENTRIES - 1));
+      count = 2 * ENTRIES + tail;
+      late = base[p] + 1000;
+      source = round % 3;  // A takes the head of W, the tail of Y, or the head of X
+      keys.delete();
+      for (int i = 0; i < count; i++) keys.push_back(late);
+      case (source)
+        0: keys[0] = base[p] + 10;
+        1: keys[count-1] = base[p] + 10;
+        default: keys[ENTRIES] = base[p] + 10;
+      endcase
+      fill_ascending(DEC, p, count, keys);
+      wait_quiet();
+      x_tail = id_at(p, 2 * ENTRIES - 1);
+
+      // A, then B to F back to back
+      put_push(DEC, OL_PUSH_DEQ, p, rank_inside(p, 1), base[p] + 30, base[p] + 20);
+      e = last_id(DEC);
+      case (round % 4)
+        0: put(DEC, make_request(OL_DEQ, p, 0, base[p] + 40));
+        1: put_push(DEC, OL_PUSH_DEQ, p, rank_inside(p, 1), late, base[p] + 40);
+        2: put(DEC, make_request(OL_DEQ, p, 0, base[p] + 2));
+        default: put_push(DEC, OL_PUSH_DEQ, p, rank_inside(p, 1), late, base[p] + 2);
+      endcase
+      put(DEC, make_request(OL_DEQ, p, 0, late + 10));
+      put(DEC, make_request(OL_EXTRACT, p, x_tail, 0));
+      put(DEC, make_request(OL_EXTRACT, p, e, 0));
+      put_push(DEC, OL_PUSH_DEQ, p, rank_inside(p, 1), late, late);
+      wait_quiet();
+      empty_parent(p);
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Freed sublist pushed into
+  // --------------------------------------------------------------------------
+  // Parent P holds V (full), X (full), Y (one entry) and parent Q two full
+  // sublists. P empties Y, Q splits and takes a sublist from the pool, then
+  // P pushes past X, where the stale chain still shows Y.
+  task automatic test_freed(input int rounds);
+    int p;
+    int q;
+    int y;
+    back_to_back();
+    for (int round = 0; round < rounds; round++) begin
+      p = (2 * round) % int'(PARENTS);
+      q = (p + 1) % int'(PARENTS);
+      fill_ascending(DEC, p, 2 * ENTRIES + 1, '{});
+      fill_ascending(MNT, q, 2 * ENTRIES, '{});
+      wait_quiet();
+      y = id_at(p, 2 * ENTRIES);
+
+      if (round % 2 == 0) begin
+        // X borrows y, which empties Y
+        put(DEC, make_request(OL_EXTRACT, p, id_at(p, ENTRIES + rnd(ENTRIES)), 0));
+      end else begin
+        put(DEC, make_request(OL_EXTRACT, p, y, 0));
+      end
+      put_push(DEC, OL_PUSH, q, rank_inside(q, 0), base[q], 0);
+      put_push(DEC, OL_PUSH, p, layout_rank(p, 2 * ENTRIES + 1) + 8 * (round % 3), base[p], 0);
+      put_push(DEC, OL_PUSH, q, rank_inside(q, 1), base[q], 0);
+      put_push(DEC, OL_PUSH, p, layout_rank(p, 2 * ENTRIES + 4), base[p], 0);
+      put_push(DEC, OL_PUSH, q, layout_rank(q, 2 * ENTRIES + 4), base[q], 0);
+      put(DEC, make_request(OL_EXTRACT, p, y, 0));
+      put(DEC, make_request(OL_DEQ_HEAD, q, 0, 0));
+      wait_quiet();
+      empty_parent(q);
+      empty_parent(p);
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Clamp at round boundaries and with dirty sublists
+  // --------------------------------------------------------------------------
+  // Equal weights and frame lengths with the decision key lagging by four
+  // decisions: at each round boundary the key falls before every start tag
+  // and is clamped.
+  task automatic test_clamp_round(input int count);
+    int sizes[$];
+    back_to_back();
+    sizes = '{8, ENTRIES + ENTRIES / 4, 3 * ENTRIES};
+    foreach (sizes[i]) begin
+      stream_reset(STREAM_WFQ, 1, 4);
+      frame_length = 8;
+      stream_flows(1, sizes[i], '{4});
+      run_stream(count);
+      stream_summary($sformatf("clamp round, %0d equal flows", sizes[i]));
+      if (stream_clamps == 0) fail("no decision was clamped");
+      stream_end();
+    end
+  endtask
+
+  task automatic test_clamp_dirty(input int count);
+    int fill;
+    back_to_back();
+    fill = 3 * ENTRIES + ENTRIES / 2;
+    if (fill > int'(MAX_KIDS) - 6) fill = MAX_KIDS - 6;
+    stream_reset(STREAM_CLAMP, 1, 0);
+    stream_fill = fill;
+    run_stream(count);
+    stream_summary("clamp with dirty sublists");
+    if (stream_clamps * 3 < stream_decisions) fail("fewer than a third of the decisions clamped");
+    if (stream_took_pushed == 0) fail("no decision took the entry pushed just before");
+    stream_end();
+
+    if (fill > int'(POOL_CAP) / 4 - 2) fill = POOL_CAP / 4 - 2;
+    stream_reset(STREAM_CLAMP, 4, 0);
+    stream_fill = fill;
+    run_stream(count);
+    stream_summary("clamp with dirty sublists, four parents");
+    stream_end();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Pending set in the clamp
+  // --------------------------------------------------------------------------
+  function request_t pending(input request_t r, input int eligible, input int key);
+    r.pend_valid    = 1'b1;
+    r.pend_eligible = 1'(eligible);
+    r.pend_key      = 24'(key);
+    return r;
+  endfunction
+
+  // Class key 1,000; T1 (S 1,200, F 1,300) and T2 (S 1,500, F 1,600) listed,
+  // Q (S 1,400) carried by the PUSH_DEQ, and the rest of the pending set
+  // compared by the caller.
+  task automatic test_pending(input int count);
+    int v;
+    int t1;
+    int t2;
+    int t0;
+    int q;
+    back_to_back();
+    for (int p = 0; p < 8 && p < int'(PARENTS); p++) begin
+      v = base[p] + 1000;
+      put_push(DEC, OL_PUSH, p, v + 300, v + 200, 0);
+      t1 = last_id(DEC);
+      put_push(DEC, OL_PUSH, p, v + 600, v + 500, 0);
+      t2 = last_id(DEC);
+
+      // P (S 900) eligible: nothing listed is, so EMPTY and Q stays
+      put(DEC, pending(make_push(OL_PUSH_DEQ, p, v + 500, v + 400, v), 1, v - 100));
+      q = last_id(DEC);
+      // P (S 1,100) not eligible but below every listed key: clamped to it, EMPTY
+      put(DEC, pending(make_request(OL_DEQ, p, 0, v), 0, v + 100));
+      wait_quiet();
+      expect_ids("pending entry eligible or smallest", p, OLS_EMPTY, '{0, 0});
+      expect_head("pushed entry stays", p, 3, t1);
+
+      // Pending key 1,300: clamped to T1's 1,200, so T1 is taken
+      put(DEC, pending(make_request(OL_DEQ, p, 0, v), 0, v + 300));
+      wait_quiet();
+      expect_ids("clamp over list and pending set", p, OLS_OK, '{t1});
+
+      // T0 (S 950) listed: eligible as well as a pending entry, so it is taken
+      put_push(DEC, OL_PUSH, p, v + 1000, v - 50, 0);
+      t0 = last_id(DEC);
+      put(DEC, pending(make_request(OL_DEQ, p, 0, v), 1, v - 100));
+      wait_quiet();
+      expect_ids("listed and pending entries eligible", p, OLS_OK, '{t0});
+
+      // Then Q at its own key and T2 without a pending set
+      put(DEC, pending(make_request(OL_DEQ, p, 0, v), 1, v - 100));
+      put(DEC, pending(make_request(OL_DEQ, p, 0, v), 0, v + 900));
+      put(DEC, make_request(OL_DEQ, p, 0, v));
+      wait_quiet();
+      expect_ids("clamped decisions after the pending one", p, OLS_OK, '{q, t2});
+      expect_head("list emptied", p, 0, 0);
+
+      // Empty list with a pending set
+      put(DEC, pending(make_request(OL_DEQ, p, 0, v), 1, v - 100));
+      put(DEC, pending(make_push(OL_PUSH_DEQ, p, v, v + 300, v), 0, v + 200));
+      wait_quiet();
+    end
+
+    pend_percent = 40;
+    clamp_percent = 40;
+    active_parents = 2;
+    fill_target = 3 * ENTRIES;
+    run_random(count);
+    stream_reset(STREAM_CLAMP, 1, 0);
+    stream_fill = (3 * ENTRIES > MAX_KIDS - 6) ? MAX_KIDS - 6 : 3 * ENTRIES;
+    run_stream(count / 2);
+    stream_summary("clamp with dirty sublists and a pending set");
+    stream_end();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Random streams at small sizes
+  // --------------------------------------------------------------------------
+  task automatic test_small(input int count);
+    back_to_back();
+    cross_percent = 30;
+    clamp_percent = 30;
+    if (!$value$plusargs("pending=%d", pend_percent)) pend_percent = 0;
+    fill_target = MAX_KIDS - 2;
+    run_random(count);
+  endtask
+
+  // --------------------------------------------------------------------------
   // Rate
   // --------------------------------------------------------------------------
-  task automatic measure(input string name, input int count);
+  // Operations per cycle count every accepted request from the first cycle
+  // of the stream to the last acceptance.
+  task automatic measure_stream(input string name, input int count);
     int unsigned start_cycle;
     int unsigned start_accepted;
     int unsigned start_replays;
@@ -382,39 +1050,42 @@
     start_replays = perf_replays;
     start_bank = perf_bank_stalls;
     start_hazard = perf_hazard_stalls;
-    run_random(count);
-    $display("RATE %-12s %0.3f requests per cycle (%0d in %0d cycles)", name,
+    stream_statistics_reset();
+    run_stream(count);
+    $display("RATE %-16s %0.3f operations per cycle (%0d in %0d cycles)", name,
              real'(accepted - start_accepted) / real'(last_accept - start_cycle),
              accepted - start_accepted, last_accept - start_cycle);
-    $display("RATE %-12s perf_replay %0d perf_bank_stall %0d perf_hazard_stall %0d", name,
+    $display("RATE %-16s perf_replay %0d perf_bank_stall %0d perf_hazard_stall %0d", name,
              perf_replays - start_replays, perf_bank_stalls - start_bank,
              perf_hazard_stalls - start_hazard);
+    $display("RATE %-16s %0d decisions, %0d clamped, %0d changed block, %0d took the previous push",
+             name, stream_decisions, stream_clamps, stream_switches, stream_took_pushed);
   endtask
 
   task automatic test_rate(input int count);
-    gap_percent[DEC] = 0;
-    gap_percent[MNT] = 0;
-    cross_percent = 0;
-    clamp_percent = 0;
-    badop_percent = 0;
-    weight_deq = 0;
-    weight_deq_head = 0;
-    weight_push_deq = 100;
-    weight_push = 50;
-    weight_extract = 50;
+    int per_parent;
+    back_to_back();
 
-    fill(MNT, 0, MAX_KIDS / 2, base[0], 1, 1'b1);
-    active_parents = 1;
-    fill_target = MAX_KIDS / 2;
-    measure("one-parent", count);
+    // One parent, mixed weights, winners alternating between sublists
+    alternate_setup();
+    measure_stream("one-parent-mixed", count);
+    stream_end();
 
-    for (int p = 1; p < int'(PARENTS); p++) begin
-      fill(p % 2, p, (int'(POOL_CAP) * 3 / 4 - olm_total()) / (int'(PARENTS) - p), base[p], 1,
-           1'b1);
-    end
-    active_parents = PARENTS;
-    fill_target = POOL_CAP * 3 / 4 / PARENTS;
-    measure("many-parent", count);
+    // One parent, 64 equal weights, virtual time at a quarter of its speed so
+    // that most decisions are clamped
+    stream_reset(STREAM_WFQ, 1, 4);
+    stream_slow = 4;
+    stream_flows(1, 64, '{4});
+    measure_stream("one-parent-clamp", count);
+    stream_end();
+
+    // Every parent, mixed weights, parent drawn at random per decision
+    per_parent = int'(POOL_CAP) * 3 / 4 / int'(PARENTS);
+    if (per_parent > 3 * int'(ENTRIES)) per_parent = 3 * ENTRIES;
+    stream_reset(STREAM_WFQ, PARENTS, 4);
+    stream_flows(PARENTS, per_parent, '{1, 2, 8, 32, 64});
+    measure_stream($sformatf("%0d-parents", PARENTS), count);
+    stream_end();
   endtask
 
   // --------------------------------------------------------------------------
@@ -437,15 +1108,31 @@
         run_random(count);
         if (keys_high == 0 || keys_low == 0) fail("keys did not cross the wrap");
       end
-      "split":   test_split();
-      "equal":   test_equal();
-      "full":    test_full();
-      "clamp":   test_clamp();
-      "race":    test_race();
-      "reset":   test_reset(count);
-      "release": test_release(count);
-      "rate":    test_rate(count);
-      default:   $fatal(1, "unknown scenario %s", name);
+      "split":        test_split();
+      "equal":        test_equal();
+      "full":         test_full();
+      "clamp":        test_clamp();
+      "race":         test_race();
+      "reset":        test_reset(count);
+      "release":      test_release(count);
+      "rate":         test_rate(count);
+      "alternate":    test_alternate(count);
+      "split-borrow": test_split_borrow(count);
+      "pushed-split": test_pushed_split(count);
+      "freed":        test_freed(count);
+      "clamp-round":  test_clamp_round(count);
+      "clamp-dirty":  test_clamp_dirty(count);
+      "small":        test_small(count);
+      "pending":      test_pending(count);
+      "directed": begin
+        test_split_borrow(count / 10);
+        test_pushed_split(count / 10);
+        test_freed(count / 10);
+        test_alternate(count);
+        test_clamp_round(count);
+        test_clamp_dirty(count);
+      end
+      default:        $fatal(1, "unknown scenario %s", name);
     endcase
   endtask
 

@@ -25,6 +25,10 @@ static int head_size;
 static int location_enabled;
 static struct olm_list *lists;
 static int location[OLM_IDS];
+static int last_position;
+static int pend_valid;
+static int pend_eligible;
+static int pend_key;
 static char error_text[256];
 
 /* ----------------------------------------------------------------------------
@@ -56,6 +60,7 @@ void olm_reset(void) {
   for (int p = 0; p < parent_count; p++) lists[p].count = 0;
   for (int i = 0; i < OLM_IDS; i++) location[i] = -1;
   error_text[0] = '\0';
+  pend_valid = 0;
 }
 
 int olm_create(int parents, int max_children, int head_n, int loc_en) {
@@ -122,12 +127,18 @@ static struct olm_entry remove_at(struct olm_list *list, int at) {
   return e;
 }
 
-/* Returns the position of the DEQ winner and sets the clamped key */
+/* Returns the position of the DEQ winner, or -1 when no listed entry is
+ * eligible, and sets the clamped key. The clamp runs over the list and the
+ * caller's pending set, and not at all when a pending entry is eligible. */
 static int deq_position(const struct olm_list *list, int req_key, int *clamped) {
-  int smallest = list->entries[0].key;
-  for (int i = 1; i < list->count; i++)
-    if (olm_key_lt(list->entries[i].key, smallest)) smallest = list->entries[i].key;
-  *clamped = key_later(req_key, smallest);
+  int smallest = pend_valid ? pend_key : req_key;
+  int have = pend_valid;
+  for (int i = 0; i < list->count; i++) {
+    if (!have || olm_key_lt(list->entries[i].key, smallest)) smallest = list->entries[i].key;
+    have = 1;
+  }
+  *clamped = req_key;
+  if (have && !(pend_valid && pend_eligible)) *clamped = key_later(req_key, smallest);
   for (int i = 0; i < list->count; i++)
     if (olm_key_le(list->entries[i].key, *clamped)) return i;
   return -1;
@@ -160,6 +171,7 @@ int olm_apply(int op, int parent, int id, int rank, int key, int req_key,
   *defined = 0;
   *head_changed = 0;
   *head_count = 0;
+  last_position = -1;
 
   if (parent < 0 || parent >= parent_count) {
     snprintf(error_text, sizeof(error_text), "parent %d out of range", parent);
@@ -183,6 +195,12 @@ int olm_apply(int op, int parent, int id, int rank, int key, int req_key,
   }
   if ((op == OLM_DEQ || op == OLM_PUSH_DEQ) && check_window(list, clamped, 0, "request key"))
     return 3;
+  if ((op == OLM_DEQ || op == OLM_PUSH_DEQ) && pend_valid &&
+      (check_window(list, pend_key, 0, "pending key") ||
+       key_distance(pend_key, clamped) >= OLM_KEY_HALF)) {
+    pend_valid = 0;
+    return 3;
+  }
   if (op == OLM_PUSH_DEQ && key_distance(pushed.key, clamped) >= OLM_KEY_HALF) {
     snprintf(error_text, sizeof(error_text), "request key 0x%06x is not within 2^23 of pushed key",
              clamped);
@@ -203,11 +221,12 @@ int olm_apply(int op, int parent, int id, int rank, int key, int req_key,
 
     case OLM_DEQ:
       *defined = OLM_DEFINED_KEY;
-      if (list->count == 0) {
+      at = deq_position(list, clamped, &clamped);
+      if (at < 0) {
         *status = OLM_EMPTY;
         break;
       }
-      at = deq_position(list, clamped, &clamped);
+      last_position = at;
       result = remove_at(list, at);
       *status = OLM_OK;
       *defined |= OLM_DEFINED_ENTRY;
@@ -220,6 +239,13 @@ int olm_apply(int op, int parent, int id, int rank, int key, int req_key,
       }
       insert_entry(list, parent, pushed);
       at = deq_position(list, clamped, &clamped);
+      if (at < 0) {
+        /* a pending entry wins and the pushed entry stays listed */
+        *status = OLM_EMPTY;
+        *defined = OLM_DEFINED_KEY;
+        break;
+      }
+      last_position = at;
       result = remove_at(list, at);
       *status = OLM_OK;
       *defined = OLM_DEFINED_ENTRY | OLM_DEFINED_KEY;
@@ -230,6 +256,7 @@ int olm_apply(int op, int parent, int id, int rank, int key, int req_key,
       *status = OLM_ABSENT;
       for (at = 0; at < list->count; at++) {
         if (list->entries[at].id == pushed.id) {
+          last_position = at;
           result = remove_at(list, at);
           *status = OLM_OK;
           *defined = OLM_DEFINED_ENTRY;
@@ -243,6 +270,7 @@ int olm_apply(int op, int parent, int id, int rank, int key, int req_key,
         *status = OLM_EMPTY;
         break;
       }
+      last_position = 0;
       result = remove_at(list, 0);
       *status = OLM_OK;
       *defined = OLM_DEFINED_ENTRY;
@@ -252,6 +280,7 @@ int olm_apply(int op, int parent, int id, int rank, int key, int req_key,
       break;
   }
 
+  pend_valid = 0;
   *out_id = result.id;
   *out_rank = result.rank;
   *out_key = result.key;
@@ -295,6 +324,24 @@ int olm_total(void) {
 
 int olm_find(int id) {
   return location[id & 0xffff];
+}
+
+void olm_pending(int valid, int eligible, int key) {
+  pend_valid = valid != 0;
+  pend_eligible = eligible != 0;
+  pend_key = key & OLM_KEY_MASK;
+}
+
+int olm_last_position(void) {
+  return last_position;
+}
+
+int olm_min_key(int parent) {
+  if (parent < 0 || parent >= parent_count || lists[parent].count == 0) return -1;
+  int smallest = lists[parent].entries[0].key;
+  for (int i = 1; i < lists[parent].count; i++)
+    if (olm_key_lt(lists[parent].entries[i].key, smallest)) smallest = lists[parent].entries[i].key;
+  return smallest;
 }
 
 int olm_spread(int parent, int ref) {

@@ -45,6 +45,11 @@ enum olm_status {
 int olm_create(int parents, int max_children, int head_n, int loc_en);
 void olm_reset(void);
 
+/* Pending set of the next decision request: whether one of the entries the
+ * caller compares outside the engine is eligible under the request key, and
+ * their smallest key. It applies to the next olm_apply call only. */
+void olm_pending(int valid, int eligible, int key);
+
 /* Applies one accepted request. Returns 0, or a non-zero code when the
  * request breaks a precondition of the specification (olm_error tells which). */
 int olm_apply(int op, int parent, int id, int rank, int key, int req_key,
@@ -56,6 +61,11 @@ int olm_head(int parent, int index, int *id, int *rank, int *key);
 int olm_count(int parent);
 int olm_total(void);
 int olm_find(int id);
+/* List position of the entry the last request removed, before the removal,
+ * or -1 when it removed none */
+int olm_last_position(void);
+/* Smallest eligibility key of a parent, or -1 when it is empty */
+int olm_min_key(int parent);
 int olm_spread(int parent, int ref);
 const char *olm_error(void);
 

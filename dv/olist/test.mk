@@ -19,8 +19,14 @@ OLIST_TB    := $(OLIST_DV)/nmt_olist_tb.sv $(OLIST_DV)/nmt_olist_tb_tests.svh \
 # ----------------------------------------------------------------------------
 # reduced  flow list of the reduced build
 # release  release list of the reduced build
+# small    four-entry sublists, four slots, where splits and borrows are frequent
+# narrow   four-entry sublists with room for the directed layouts
 OLIST_PARAMS_reduced := -GPARENTS=64 -GPOOL_SIZE=192 -GLOC_EN=1 -GLOC_DEPTH=4096 -GHEAD_N=1
 OLIST_PARAMS_release := -GPARENTS=5 -GPOOL_SIZE=135 -GLOC_EN=0 -GLOC_DEPTH=4096 -GHEAD_N=4
+OLIST_PARAMS_small   := -GPARENTS=4 -GPOOL_SIZE=16 -GENTRIES=4 -GSLOTS=4 -GLOC_EN=1 \
+                        -GLOC_DEPTH=256 -GHEAD_N=2
+OLIST_PARAMS_narrow  := -GPARENTS=4 -GPOOL_SIZE=16 -GENTRIES=4 -GSLOTS=8 -GLOC_EN=1 \
+                        -GLOC_DEPTH=256 -GHEAD_N=1
 
 # The engine's wide rows give very large generated functions, which take
 # several times longer to compile at -O2 than at -O1 for little run time.
@@ -58,7 +64,18 @@ OLIST_TESTS := \
   clamp:reduced:clamp:clamp-gorse: \
   race:reduced:race:race-heath: \
   reset:reduced:reset:reset-iris:+ops=20000 \
-  release:release:release:release-juniper:+ops=20000
+  release:release:release:release-juniper:+ops=20000 \
+  alternate:reduced:alternate:alternate-larch:+ops=3000 \
+  split-borrow:reduced:split-borrow:split-borrow-maple:+ops=36 \
+  pushed-split:reduced:pushed-split:pushed-split-oak:+ops=24 \
+  freed:reduced:freed:freed-pine:+ops=24 \
+  clamp-round:reduced:clamp-round:clamp-round-rowan:+ops=1500 \
+  clamp-dirty:reduced:clamp-dirty:clamp-dirty-sloe:+ops=3000 \
+  pending:reduced:pending:pending-quince:+ops=4000 \
+  small-one:small:small:small-one-teak:+ops=20000+parents=1 \
+  small-many:small:small:small-many-yew:+ops=30000+parents=4 \
+  small-pending:small:small:small-pending-ash:+ops=20000+parents=2+pending=30 \
+  narrow-directed:narrow:directed:narrow-directed-hazel:+ops=400
 
 olist_word = $(word $(2),$(subst :, ,$(1)))
 
@@ -79,8 +96,9 @@ olist_log = $(OLIST_BUILD)/run/$(call olist_word,$(1),1).log
 
 $(foreach t,$(OLIST_TESTS),$(eval $(call OLIST_TEST_RULE,$(t),$(call olist_log,$(t)))))
 
-# Request rate, one parent and many parents. Prints figures and fails only
-# on a mismatch.
+# Operations per cycle of back-to-back decision streams: one parent under
+# mixed weights, one parent under a clamp-heavy stream, and every parent.
+# Prints figures and stall counts, and fails only when a response is wrong.
 rate-olist: $(OLIST_BUILD)/reduced/Vnmt_olist_tb
 	@mkdir -p $(OLIST_BUILD)/run
 	$< +scenario=rate +seed=rate-kale +ops=8000 >$(OLIST_BUILD)/run/rate.log 2>&1 \
@@ -92,7 +110,7 @@ rate-olist: $(OLIST_BUILD)/reduced/Vnmt_olist_tb
 # faults make the testbench fail.
 OLIST_FAULTS := entry key head order ready share drop
 
-tbcheck-olist: $(foreach b,reduced release,$(OLIST_BUILD)/mock_$(b)/Vnmt_olist_tb)
+tbcheck-olist: $(foreach b,reduced release small narrow,$(OLIST_BUILD)/mock_$(b)/Vnmt_olist_tb)
 	@mkdir -p $(OLIST_BUILD)/tbcheck
 	@for t in $(OLIST_TESTS) rate:reduced:rate:rate-kale:+ops=8000; do \
 	  set -- $${t//:/ }; args=$${5:-}; \

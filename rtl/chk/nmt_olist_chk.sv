@@ -26,6 +26,7 @@ module nmt_olist_chk
     input logic          [PARENT_W-1:0] dec_parent,
     input olist_entry_t                 dec_entry,
     input key_t                         dec_key,
+    input logic                         dec_pend_valid,
     input logic                         mnt_valid,
     input logic                         mnt_ready,
     input olist_op_e                    mnt_op,
@@ -294,24 +295,37 @@ module nmt_olist_chk
   else $error("response without an accepted request");
 
   a_outstanding :
-  assert property (@(posedge clk) disable iff (!rst_n) outstanding_q <= OUT_W'(STAGES + 1))
+  assert property (@(posedge clk) disable iff (!rst_n) outstanding_q <= OUT_W'(STAGES + 2))
   else $error("%0d requests outstanding", outstanding_q);
+
+  // Decisions that carry a pending set may find nothing eligible, so the
+  // two checks below hold only until the first of them.
+  logic pending_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pending_q <= 1'b0;
+    end else if (dec_valid && dec_ready && dec_pend_valid) begin
+      pending_q <= 1'b1;
+    end
+  end
 
   a_head_with_response :
   assert property (@(posedge clk) disable iff (!rst_n)
-      head_valid |-> rsp_valid && head_parent == rsp_parent && rsp_status == OLS_OK)
+      head_valid |-> rsp_valid && head_parent == rsp_parent &&
+      (rsp_status == OLS_OK || (rsp_op == OL_PUSH_DEQ && rsp_status == OLS_EMPTY)))
   else $error("head report without a matching response");
 
   a_deq_returns :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rsp_valid && rsp_op == OL_DEQ && rsp_status == OLS_EMPTY |-> total_of(
+      !pending_q && rsp_valid && rsp_op == OL_DEQ && rsp_status == OLS_EMPTY |-> total_of(
       rsp_parent
   ) == '0)
   else $error("DEQ on parent %0d with entries returned EMPTY", rsp_parent);
 
   a_push_deq_returns :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rsp_valid && rsp_op == OL_PUSH_DEQ |-> rsp_status != OLS_EMPTY)
+      !pending_q && rsp_valid && rsp_op == OL_PUSH_DEQ |-> rsp_status != OLS_EMPTY)
   else $error("PUSH_DEQ returned EMPTY");
 
   // --------------------------------------------------------------------------
@@ -360,34 +374,35 @@ bind nmt_olist nmt_olist_chk #(
     .DESC_W    ($bits(desc_t)),
     .ROW_ADDR_W(ROW_ADDR_W)
 ) u_olist_chk (
-    .clk         (bus.clk),
-    .rst_n       (bus.rst_n),
-    .dec_valid   (bus.dec_valid),
-    .dec_ready   (bus.dec_ready),
-    .dec_op      (bus.dec_op),
-    .dec_parent  (bus.dec_parent),
-    .dec_entry   (bus.dec_entry),
-    .dec_key     (bus.dec_key),
-    .mnt_valid   (bus.mnt_valid),
-    .mnt_ready   (bus.mnt_ready),
-    .mnt_op      (bus.mnt_op),
-    .mnt_parent  (bus.mnt_parent),
-    .mnt_entry   (bus.mnt_entry),
-    .mnt_key     (bus.mnt_key),
-    .rsp_valid   (bus.rsp_valid),
-    .rsp_op      (bus.rsp_op),
-    .rsp_parent  (bus.rsp_parent),
-    .rsp_status  (bus.rsp_status),
-    .head_valid  (bus.head_valid),
-    .head_parent (bus.head_parent),
-    .init_done   (bus.init_done),
-    .advance     (advance),
-    .walk_active (walk_active_q),
-    .desc_wr_en  (desc_wr_en),
-    .desc_wr_addr(desc_wr_addr),
-    .desc_wr_data(desc_wr_data),
-    .bank_wr_en  (bank_wr_en),
-    .bank_wr_addr(bank_wr_addr),
-    .bank_wr_data(bank_wr_data)
+    .clk           (bus.clk),
+    .rst_n         (bus.rst_n),
+    .dec_valid     (bus.dec_valid),
+    .dec_ready     (bus.dec_ready),
+    .dec_op        (bus.dec_op),
+    .dec_parent    (bus.dec_parent),
+    .dec_entry     (bus.dec_entry),
+    .dec_key       (bus.dec_key),
+    .dec_pend_valid(bus.dec_pend_valid),
+    .mnt_valid     (bus.mnt_valid),
+    .mnt_ready     (bus.mnt_ready),
+    .mnt_op        (bus.mnt_op),
+    .mnt_parent    (bus.mnt_parent),
+    .mnt_entry     (bus.mnt_entry),
+    .mnt_key       (bus.mnt_key),
+    .rsp_valid     (bus.rsp_valid),
+    .rsp_op        (bus.rsp_op),
+    .rsp_parent    (bus.rsp_parent),
+    .rsp_status    (bus.rsp_status),
+    .head_valid    (bus.head_valid),
+    .head_parent   (bus.head_parent),
+    .init_done     (bus.init_done),
+    .advance       (advance),
+    .walk_active   (walk_active_q),
+    .desc_wr_en    (desc_wr_en),
+    .desc_wr_addr  (desc_wr_addr),
+    .desc_wr_data  (desc_wr_data),
+    .bank_wr_en    (bank_wr_en),
+    .bank_wr_addr  (bank_wr_addr),
+    .bank_wr_data  (bank_wr_data)
 );
 `endif

@@ -21,6 +21,9 @@ interface nmt_olist_if #(
   olist_entry_t                   dec_entry;
   key_t                           dec_key;
   logic          [     TAG_W-1:0] dec_tag;
+  logic                           dec_pend_valid;
+  logic                           dec_pend_eligible;
+  key_t                           dec_pend_key;
 
   // Maintenance requests
   logic                           mnt_valid;
@@ -65,6 +68,9 @@ interface nmt_olist_if #(
       input dec_entry,
       input dec_key,
       input dec_tag,
+      input dec_pend_valid,
+      input dec_pend_eligible,
+      input dec_pend_key,
       input mnt_valid,
       output mnt_ready,
       input mnt_op,
@@ -100,6 +106,9 @@ interface nmt_olist_if #(
       output dec_entry,
       output dec_key,
       output dec_tag,
+      output dec_pend_valid,
+      output dec_pend_eligible,
+      output dec_pend_key,
       output mnt_valid,
       input mnt_ready,
       output mnt_op,
@@ -135,6 +144,9 @@ interface nmt_olist_if #(
       input dec_entry,
       input dec_key,
       input dec_tag,
+      input dec_pend_valid,
+      input dec_pend_eligible,
+      input dec_pend_key,
       input mnt_valid,
       input mnt_ready,
       input mnt_op,

@@ -52,7 +52,7 @@ module nmt_olist
   // --------------------------------------------------------------------------
   // Pipeline control
   // --------------------------------------------------------------------------
-  localparam int unsigned DESC_STAGES = STAGES - ST_SUMMARY;
+  localparam int unsigned DESC_STAGES = ST_PLAN - ST_SUMMARY + 1;
 
   op_t   pipe           [     STAGES];
   op_t   next_op        [     STAGES];
@@ -115,7 +115,10 @@ module nmt_olist
   logic                can_accept;
   logic                take_dec;
   logic                take_mnt;
-  logic                hazard_stall;
+  logic                held_valid_q;
+  op_t                 held_q;
+  logic                held_busy;
+  logic                issue_held;
   logic                busy_clear;
   logic [PARENT_W-1:0] busy_clear_parent;
 
@@ -130,7 +133,8 @@ module nmt_olist
     endcase
   endfunction
 
-  assign can_accept = rst_n && init_done_q && !replay_valid_q && advance;
+  assign issue_held = held_valid_q && !held_busy && !replay_valid_q && advance;
+  assign can_accept = rst_n && init_done_q && (!held_valid_q || issue_held);
 
   nmt_olist_arbiter #(
       .PARENTS  (PARENTS),
@@ -146,7 +150,10 @@ module nmt_olist
       .enable        (can_accept),
       .take_dec      (take_dec),
       .take_mnt      (take_mnt),
-      .hazard_stall  (hazard_stall),
+      .held_valid    (held_valid_q),
+      .held_parent   (held_q.parent),
+      .held_busy     (held_busy),
+      .issue         (issue_held),
       .release_valid (busy_clear),
       .release_parent(busy_clear_parent)
   );
@@ -154,28 +161,46 @@ module nmt_olist
   assign bus.dec_ready         = take_dec;
   assign bus.mnt_ready         = take_mnt;
   assign bus.perf_op           = take_dec || take_mnt;
-  assign bus.perf_hazard_stall = rst_n && init_done_q && hazard_stall;
+  assign bus.perf_hazard_stall = rst_n && init_done_q && held_busy;
+
+  // Accepted request, held until its parent has no operation in flight
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_valid_q <= 1'b0;
+    end else if (take_dec || take_mnt) begin
+      held_valid_q <= 1'b1;
+    end else if (issue_held) begin
+      held_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take_dec || take_mnt) begin
+      held_q <= '0;
+      if (take_mnt) begin
+        held_q.kind   <= kind_of(bus.mnt_op);
+        held_q.op     <= bus.mnt_op;
+        held_q.parent <= bus.mnt_parent;
+        held_q.tag    <= bus.mnt_tag;
+        held_q.entry  <= bus.mnt_entry;
+        held_q.key    <= bus.mnt_key;
+      end else begin
+        held_q.kind          <= kind_of(bus.dec_op);
+        held_q.op            <= bus.dec_op;
+        held_q.parent        <= bus.dec_parent;
+        held_q.tag           <= bus.dec_tag;
+        held_q.entry         <= bus.dec_entry;
+        held_q.key           <= bus.dec_key;
+        held_q.pend_valid    <= bus.dec_pend_valid;
+        held_q.pend_eligible <= bus.dec_pend_eligible;
+        held_q.pend_key      <= bus.dec_pend_key;
+      end
+    end
+  end
 
   always_comb begin
-    issue_op = '0;
-    if (replay_valid_q) begin
-      issue_op = replay_q;
-    end else if (take_mnt) begin
-      issue_op.kind   = kind_of(bus.mnt_op);
-      issue_op.op     = bus.mnt_op;
-      issue_op.parent = bus.mnt_parent;
-      issue_op.tag    = bus.mnt_tag;
-      issue_op.entry  = bus.mnt_entry;
-      issue_op.key    = bus.mnt_key;
-    end else begin
-      issue_op.kind   = kind_of(bus.dec_op);
-      issue_op.op     = bus.dec_op;
-      issue_op.parent = bus.dec_parent;
-      issue_op.tag    = bus.dec_tag;
-      issue_op.entry  = bus.dec_entry;
-      issue_op.key    = bus.dec_key;
-    end
-    issue_op.valid = (replay_valid_q && advance) || take_dec || take_mnt;
+    issue_op       = replay_valid_q ? replay_q : held_q;
+    issue_op.valid = (replay_valid_q && advance) || issue_held;
   end
 
   // --------------------------------------------------------------------------
@@ -227,18 +252,37 @@ module nmt_olist
     desc_hold_q <= desc_land;
   end
 
+  // The last stage reads the descriptor again. No other operation on the
+  // parent is in flight, so the row is the one the summary stage saw.
+  logic                    finish_rd_en;
+  logic  [DESC_ADDR_W-1:0] finish_rd_addr;
+  desc_t                   finish_rd_data;
+  desc_t                   finish_hold_q;
+  desc_t                   finish_desc;
+
+  assign finish_rd_en   = pipe[ST_FINISH-1].valid;
+  assign finish_rd_addr = DESC_ADDR_W'(pipe[ST_FINISH-1].parent);
+  assign finish_desc    = advance_q ? finish_rd_data : finish_hold_q;
+
+  always_ff @(posedge clk) begin
+    finish_hold_q <= finish_desc;
+  end
+
   nmt_olist_desc_store #(
       .WIDTH($bits(desc_t)),
       .DEPTH(DESC_DEPTH),
       .FLOPS(DESC_FLOPS)
   ) u_desc (
-      .clk    (clk),
-      .rd_en  (desc_rd_en && rst_n),
-      .rd_addr(desc_rd_addr),
-      .rd_data(desc_rd_data),
-      .wr_en  (desc_wr_en && rst_n),
-      .wr_addr(desc_wr_addr),
-      .wr_data(desc_wr_data)
+      .clk     (clk),
+      .rd_en   (desc_rd_en && rst_n),
+      .rd_addr (desc_rd_addr),
+      .rd_data (desc_rd_data),
+      .rd2_en  (finish_rd_en && rst_n),
+      .rd2_addr(finish_rd_addr),
+      .rd2_data(finish_rd_data),
+      .wr_en   (desc_wr_en && rst_n),
+      .wr_addr (desc_wr_addr),
+      .wr_data (desc_wr_data)
   );
 
   // The location writes go nowhere in a list without a location table.
@@ -247,6 +291,8 @@ module nmt_olist
   logic [LOC_ADDR_W-1:0] loc_wr_addr;
   ptr_t                  loc_wr_data;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  logic                  loc_known;
 
   if (LOC_EN) begin : g_loc
     ptr_t loc_rd_data;
@@ -257,7 +303,7 @@ module nmt_olist
         .DEPTH(LOC_RAM_DEPTH)
     ) u_loc (
         .clk    (clk),
-        .rd_en  (pipe[ST_DESC_READ].valid && rst_n),
+        .rd_en  (pipe[ST_DESC_READ].valid && loc_known && rst_n),
         .rd_addr(LOC_ADDR_W'(pipe[ST_DESC_READ].entry.id)),
         .rd_data(loc_rd_data),
         .wr_en  (loc_wr_en && rst_n),
@@ -270,7 +316,8 @@ module nmt_olist
       loc_hold_q <= loc_land;
     end
   end else begin : g_no_loc
-    assign loc_land = '0;
+    assign loc_land  = '0;
+    assign loc_known = 1'b0;
   end
 
   ptr_t loc_q;
@@ -284,9 +331,12 @@ module nmt_olist
   // --------------------------------------------------------------------------
   // Summary and row compare stages
   // --------------------------------------------------------------------------
+  // An operation needs at most one neighbour row unless the head report
+  // spans the left sublist, so lists with one head entry read two rows.
+  localparam int unsigned ROW_READS = (HEAD_N > 1) ? 3 : 2;
   localparam int unsigned ROW_LEFT = 0;
   localparam int unsigned ROW_TARGET = 1;
-  localparam int unsigned ROW_RIGHT = 2;
+  localparam int unsigned ROW_RIGHT = (ROW_READS == 3) ? 2 : ROW_LEFT;
 
   op_t  summary_next;
   op_t  encode_next;
@@ -294,10 +344,9 @@ module nmt_olist
   op_t  plan_next;
   op_t  compare_next;
   op_t  encode_row_next;
-  row_t land_rows       [3];
-  row_t cmp_rows_q      [3];
-  row_t enc_rows_q      [3];
-  row_t edit_rows_q     [3];
+  row_t land_rows       [ROW_READS];
+  row_t enc_rows_q      [ROW_READS];
+  row_t edit_rows_q     [ROW_READS];
 
   nmt_olist_stages #(
       .PARENTS  (PARENTS),
@@ -325,7 +374,7 @@ module nmt_olist
       .plan_desc     (desc_q[ST_PLAN-ST_SUMMARY]),
       .plan_out      (plan_next),
       .compare_in    (pipe[ST_ROW_CMP]),
-      .compare_row   (cmp_rows_q[ROW_TARGET]),
+      .compare_row   (land_rows[ROW_TARGET]),
       .compare_out   (compare_next),
       .encode_row_in (pipe[ST_ROW_ENC]),
       .encode_row_out(encode_row_next)
@@ -359,12 +408,13 @@ module nmt_olist
     for (int unsigned stage = 0; stage < STAGES; stage++) begin
       next_op[stage] = pipe[stage];
     end
-    next_op[ST_SUMMARY] = summary_next;
-    next_op[ST_ENCODE]  = encode_next;
-    next_op[ST_CHOOSE]  = choose_next;
-    next_op[ST_PLAN]    = plan_next;
-    next_op[ST_ROW_CMP] = compare_next;
-    next_op[ST_ROW_ENC] = encode_row_next;
+    next_op[ST_DESC_READ].loc_known = loc_known;
+    next_op[ST_SUMMARY]             = summary_next;
+    next_op[ST_ENCODE]              = encode_next;
+    next_op[ST_CHOOSE]              = choose_next;
+    next_op[ST_PLAN]                = plan_next;
+    next_op[ST_ROW_CMP]             = compare_next;
+    next_op[ST_ROW_ENC]             = encode_row_next;
 
     // Edit
     begin
@@ -442,23 +492,33 @@ module nmt_olist
   // --------------------------------------------------------------------------
   // Row scheduling
   // --------------------------------------------------------------------------
-  ptr_t       read_ptr        [3];
-  ptr_t       land_ptr        [3];
-  logic [2:0] read_need;
-  row_t       write_row_q     [2];
-  ptr_t       write_ptr       [2];
-  logic [1:0] write_need;
-  logic       stall_row_write;
-  logic       stall_loc_write;
+  ptr_t                 read_ptr        [ROW_READS];
+  ptr_t                 land_ptr        [ROW_READS];
+  logic [ROW_READS-1:0] read_need;
+  row_t                 write_row_q     [        2];
+  ptr_t                 write_ptr       [        2];
+  logic [          1:0] write_need;
+  logic                 stall_row_write;
+  logic                 stall_loc_write;
 
-  assign read_ptr[ROW_LEFT] = pipe[ST_ROW_READ].ptr_left;
-  assign read_ptr[ROW_TARGET] = pipe[ST_ROW_READ].ptr_target;
-  assign read_ptr[ROW_RIGHT] = pipe[ST_ROW_READ].ptr_right;
-  assign land_ptr[ROW_LEFT] = pipe[ST_ROW_LAND].ptr_left;
-  assign land_ptr[ROW_TARGET] = pipe[ST_ROW_LAND].ptr_target;
-  assign land_ptr[ROW_RIGHT] = pipe[ST_ROW_LAND].ptr_right;
-  assign read_need = {pipe[ST_ROW_READ].read_right, pipe[ST_ROW_READ].read_target,
-                      pipe[ST_ROW_READ].read_left} & {3{pipe[ST_ROW_READ].valid}};
+  always_comb begin
+    read_ptr[ROW_TARGET]  = pipe[ST_ROW_READ].ptr_target;
+    land_ptr[ROW_TARGET]  = pipe[ST_ROW_LAND].ptr_target;
+    read_need[ROW_TARGET] = pipe[ST_ROW_READ].valid && pipe[ST_ROW_READ].read_target;
+    if (ROW_READS == 3) begin
+      read_ptr[ROW_LEFT]   = pipe[ST_ROW_READ].ptr_left;
+      read_ptr[ROW_RIGHT]  = pipe[ST_ROW_READ].ptr_right;
+      land_ptr[ROW_LEFT]   = pipe[ST_ROW_LAND].ptr_left;
+      land_ptr[ROW_RIGHT]  = pipe[ST_ROW_LAND].ptr_right;
+      read_need[ROW_LEFT]  = pipe[ST_ROW_READ].valid && pipe[ST_ROW_READ].read_left;
+      read_need[ROW_RIGHT] = pipe[ST_ROW_READ].valid && pipe[ST_ROW_READ].read_right;
+    end else begin
+      // One neighbour row serves as the left or the right one.
+      read_ptr[ROW_LEFT]  = pipe[ST_ROW_READ].read_left ? pipe[ST_ROW_READ].ptr_left : pipe[ST_ROW_READ].ptr_right;
+      land_ptr[ROW_LEFT]  = pipe[ST_ROW_LAND].read_left ? pipe[ST_ROW_LAND].ptr_left : pipe[ST_ROW_LAND].ptr_right;
+      read_need[ROW_LEFT] = pipe[ST_ROW_READ].valid && (pipe[ST_ROW_READ].read_left || pipe[ST_ROW_READ].read_right);
+    end
+  end
 
   assign write_ptr[0] = pipe[ST_WRITE].ptr_target;
   assign write_ptr[1] = pipe[ST_WRITE].other_ptr;
@@ -469,7 +529,8 @@ module nmt_olist
       .ENTRIES   (ENTRIES),
       .BANKS     (BANKS),
       .PTR_W     (PTR_W),
-      .ROW_ADDR_W(ROW_ADDR_W)
+      .ROW_ADDR_W(ROW_ADDR_W),
+      .READS     (ROW_READS)
   ) u_rows (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -494,9 +555,8 @@ module nmt_olist
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      for (int unsigned row = 0; row < 3; row++) begin
-        cmp_rows_q[row]  <= land_rows[row];
-        enc_rows_q[row]  <= cmp_rows_q[row];
+      for (int unsigned row = 0; row < ROW_READS; row++) begin
+        enc_rows_q[row]  <= land_rows[row];
         edit_rows_q[row] <= enc_rows_q[row];
       end
     end
@@ -579,7 +639,7 @@ module nmt_olist
     avoid_banks = '0;
     if (!pipe[ST_EDIT].list_empty) begin
       avoid_banks[pipe[ST_EDIT].ptr_target[BANK_W-1:0]] = 1'b1;
-      if (USED_W'(pipe[ST_EDIT].slot) + USED_W'(1) < desc_q[ST_EDIT-ST_SUMMARY].used) begin
+      if (pipe[ST_EDIT].has_right) begin
         avoid_banks[pipe[ST_EDIT].ptr_right[BANK_W-1:0]] = 1'b1;
       end
     end
@@ -624,6 +684,36 @@ module nmt_olist
   end
 
   assign stall_write = stall_row_write || stall_loc_write;
+
+  // Ids pushed since reset. The location entry of any other id is unknown
+  // and is never read, so EXTRACT of such an id finds no sublist.
+  if (LOC_EN) begin : g_pushed
+    // Bits are kept in words so that the reset is a short loop.
+    localparam int unsigned BIT_W = (LOC_ADDR_W < 6) ? LOC_ADDR_W : 6;
+    localparam int unsigned WORDS = 1 << (LOC_ADDR_W - BIT_W);
+    localparam int unsigned WORD_IDX_W = (WORDS > 1) ? $clog2(WORDS) : 1;
+
+    logic [(1<<BIT_W)-1:0] pushed_q  [WORDS];
+    logic [WORD_IDX_W-1:0] set_word;
+    logic [WORD_IDX_W-1:0] read_word;
+    logic [LOC_ADDR_W-1:0] read_id;
+
+    assign set_word  = WORD_IDX_W'(loc_wr_addr >> BIT_W);
+    assign read_id   = LOC_ADDR_W'(pipe[ST_DESC_READ].entry.id);
+    assign read_word = WORD_IDX_W'(read_id >> BIT_W);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        for (int unsigned word = 0; word < WORDS; word++) begin
+          pushed_q[word] <= '0;
+        end
+      end else if (loc_wr_en && loc_pick[0]) begin
+        pushed_q[set_word][loc_wr_addr[BIT_W-1:0]] <= 1'b1;
+      end
+    end
+
+    assign loc_known = pushed_q[read_word][read_id[BIT_W-1:0]];
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || advance) begin
@@ -704,7 +794,7 @@ module nmt_olist
       .SLOTS    (SLOTS),
       .DESC_W   ($bits(desc_t))
   ) u_desc_update (
-      .desc_in        (desc_q[ST_FINISH-ST_SUMMARY]),
+      .desc_in        (finish_desc),
       .slot           (finish.slot),
       .insert         (finish.insert),
       .remove         (finish.remove),
@@ -775,13 +865,13 @@ module nmt_olist
   // Response and head report
   logic [TOTAL_W-1:0] total_after;
 
-  assign total_after = finish_change ? desc_new.total : desc_q[ST_FINISH-ST_SUMMARY].total;
+  assign total_after = finish_change ? desc_new.total : finish_desc.total;
 
   assign bus.rsp_valid = finish_respond;
   assign bus.rsp_op = finish.op;
   assign bus.rsp_parent = finish.parent;
   assign bus.rsp_tag = finish.tag;
-  assign bus.rsp_status = finish.status;
+  assign bus.rsp_status = finish.pend_empty ? OLS_EMPTY : finish.status;
   assign bus.rsp_entry = (finish.kind == KIND_PUSH) ? finish.entry : finish.result;
   assign bus.rsp_key = finish.key_eff;
 
@@ -796,7 +886,7 @@ module nmt_olist
   // --------------------------------------------------------------------------
   // Performance events
   // --------------------------------------------------------------------------
-  assign bus.perf_replay     = 1'b0;
+  assign bus.perf_replay     = replay_valid_q && advance;
   assign bus.perf_bank_stall = stall_row_read || stall_write;
 
   // --------------------------------------------------------------------------

@@ -7,7 +7,8 @@ module nmt_olist_rows
     parameter int unsigned ENTRIES    = 64,
     parameter int unsigned BANKS      = 4,
     parameter int unsigned PTR_W      = 8,
-    parameter int unsigned ROW_ADDR_W = 6
+    parameter int unsigned ROW_ADDR_W = 6,
+    parameter int unsigned READS      = 3
 ) (
     input logic clk,
     input logic rst_n,
@@ -15,10 +16,10 @@ module nmt_olist_rows
     input logic advance_q,
 
     // Reads of the operation in the read stage
-    input  logic         [        2:0] read_need,
-    input  logic         [  PTR_W-1:0] read_ptr  [3],
-    input  logic         [  PTR_W-1:0] land_ptr  [3],
-    output olist_entry_t [ENTRIES-1:0] land_rows [3],
+    input  logic         [  READS-1:0] read_need,
+    input  logic         [  PTR_W-1:0] read_ptr  [READS],
+    input  logic         [  PTR_W-1:0] land_ptr  [READS],
+    output olist_entry_t [ENTRIES-1:0] land_rows [READS],
     output logic                       read_stall,
 
     // Writes of the operation in the write stage
@@ -58,12 +59,12 @@ module nmt_olist_rows
   // holds. Each read lands one cycle later in the stage that then owns the
   // operation, so a row read while the pipeline waits is kept in the read
   // stage until it moves.
-  logic [2:0] read_done_q;
-  logic [2:0] read_pick;
-  logic [2:0] read_pick_q;
-  row_t       read_hold_q [3];
-  row_t       read_rows   [3];
-  row_t       land_hold_q [3];
+  logic [READS-1:0] read_done_q;
+  logic [READS-1:0] read_pick;
+  logic [READS-1:0] read_pick_q;
+  row_t             read_hold_q [READS];
+  row_t             read_rows   [READS];
+  row_t             land_hold_q [READS];
 
   always_comb begin
     read_pick  = '0;
@@ -71,7 +72,7 @@ module nmt_olist_rows
     for (int unsigned bank = 0; bank < BANKS; bank++) begin
       bank_rd_addr[bank] = '0;
     end
-    for (int unsigned row = 0; row < 3; row++) begin
+    for (int unsigned row = 0; row < READS; row++) begin
       if (read_need[row] && !read_done_q[row] && !bank_rd_en[bank_of(read_ptr[row])]) begin
         read_pick[row]                       = 1'b1;
         bank_rd_en[bank_of(read_ptr[row])]   = 1'b1;
@@ -96,7 +97,7 @@ module nmt_olist_rows
   end
 
   always_comb begin
-    for (int unsigned row = 0; row < 3; row++) begin
+    for (int unsigned row = 0; row < READS; row++) begin
       if (read_pick_q[row] && !advance_q) begin
         read_rows[row] = bank_rd_data[bank_of(read_ptr[row])];
       end else begin
@@ -111,7 +112,7 @@ module nmt_olist_rows
   end
 
   always_ff @(posedge clk) begin
-    for (int unsigned row = 0; row < 3; row++) begin
+    for (int unsigned row = 0; row < READS; row++) begin
       read_hold_q[row] <= read_rows[row];
       land_hold_q[row] <= advance ? read_rows[row] : land_rows[row];
     end

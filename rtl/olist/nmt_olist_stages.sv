@@ -110,9 +110,9 @@ module nmt_olist_stages
       op   = summary_in;
       desc = summary_desc;
       for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-        op.rank_le[slot]  = summary_valid[slot] && key_le(desc.slot[slot].min_rank, op.entry.rank);
+        op.rank_le[slot] = summary_valid[slot] && key_le(desc.slot[slot].min_rank, op.entry.rank);
         op.eligible[slot] = summary_valid[slot] && key_le(desc.slot[slot].min_key, op.key);
-        op.located[slot]  = summary_valid[slot] && (desc.slot[slot].ptr == located_ptr);
+        op.located[slot]  = summary_valid[slot] && op.loc_known && (desc.slot[slot].ptr == located_ptr);
       end
       op.entry_le_key = key_le(op.entry.key, op.key);
       summary_out     = op;
@@ -149,15 +149,23 @@ module nmt_olist_stages
       desc_t desc;
       logic  list_full;
       logic  list_empty;
-      op            = choose_in;
-      desc          = choose_desc;
-      list_full     = desc.total == TOTAL_W'(LIST_MAX);
-      list_empty    = desc.used == '0;
-      op.status     = OLS_OK;
-      op.key_eff    = op.key;
-      op.has_winner = 1'b0;
-      op.swap       = 1'b0;
-      op.slot       = '0;
+      logic  pending_held;
+      logic  pending_first;
+      logic  pending_below_list;
+      logic  pending_below_entry;
+      op                  = choose_in;
+      desc                = choose_desc;
+      list_full           = desc.total == TOTAL_W'(LIST_MAX);
+      list_empty          = desc.used == '0;
+      pending_held        = op.pend_valid && op.pend_eligible;
+      pending_first       = op.pend_valid && !op.pend_eligible;
+      pending_below_list  = list_empty || !tree_valid || key_lt(op.pend_key, tree_key);
+      pending_below_entry = key_lt(op.pend_key, op.entry.key);
+      op.status           = OLS_OK;
+      op.key_eff          = op.key;
+      op.has_winner       = 1'b0;
+      op.swap             = 1'b0;
+      op.slot             = '0;
       case (op.kind)
         KIND_PUSH, KIND_INSERT: begin
           op.slot = op.push_slot;
@@ -168,9 +176,17 @@ module nmt_olist_stages
         KIND_DEQ: begin
           if (list_empty) begin
             op.status = OLS_EMPTY;
+            if (pending_first) begin
+              op.key_eff = op.pend_key;
+            end
           end else if (op.any_eligible) begin
             op.slot       = op.eligible_slot;
             op.has_winner = 1'b1;
+          end else if (pending_held || (pending_first && pending_below_list)) begin
+            op.status = OLS_EMPTY;
+            if (!pending_held) begin
+              op.key_eff = op.pend_key;
+            end
           end else begin
             op.slot       = tree_index;
             op.key_eff    = tree_key;
@@ -183,6 +199,15 @@ module nmt_olist_stages
           end else if (op.any_eligible || op.entry_le_key) begin
             op.slot       = op.eligible_slot;
             op.has_winner = op.any_eligible;
+          end else if (pending_held || (pending_first && pending_below_entry && pending_below_list)) begin
+            // Nothing is eligible under the clamped key, so the entry is
+            // only pushed and the response says EMPTY.
+            op.kind       = KIND_PUSH;
+            op.slot       = op.push_slot;
+            op.pend_empty = 1'b1;
+            if (!pending_held) begin
+              op.key_eff = op.pend_key;
+            end
           end else if (list_empty || !tree_valid || key_lt(op.entry.key, tree_key)) begin
             op.key_eff = op.entry.key;
           end else begin
@@ -233,6 +258,7 @@ module nmt_olist_stages
       has_right = USED_W'(op.slot) + USED_W'(1) < desc.used;
 
       op.list_empty = desc.used == '0;
+      op.has_right = has_right;
       op.insert = (op.kind == KIND_PUSH || op.kind == KIND_INSERT) && op.status == OLS_OK;
       op.remove         = op.status == OLS_OK && (op.kind == KIND_DEQ ||
           op.kind == KIND_EXTRACT || op.kind == KIND_DEQ_HEAD ||

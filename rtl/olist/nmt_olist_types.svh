@@ -39,7 +39,7 @@ localparam int unsigned ST_CHOOSE = ST_SUMMARY + SLOT_TREE;
 localparam int unsigned ST_PLAN = ST_CHOOSE + 1;
 localparam int unsigned ST_ROW_READ = ST_PLAN + 1;
 localparam int unsigned ST_ROW_LAND = ST_ROW_READ + 1;
-localparam int unsigned ST_ROW_CMP = ST_ROW_LAND + 1;
+localparam int unsigned ST_ROW_CMP = ST_ROW_LAND;
 localparam int unsigned ST_ROW_ENC = ST_ROW_CMP + 1;
 localparam int unsigned ST_EDIT = ST_ROW_ENC + 1;
 localparam int unsigned ST_WRITE = ST_EDIT + 1;
@@ -89,6 +89,12 @@ typedef struct packed {
   logic [TAG_W-1:0]          tag;
   olist_entry_t              entry;
   key_t                      key;
+  // Entries compared by the caller
+  logic                      pend_valid;
+  logic                      pend_eligible;
+  key_t                      pend_key;
+  logic                      pend_empty;
+  logic                      loc_known;
   // Request summary compares
   logic [SLOTS-1:0]          rank_le;
   logic [SLOTS-1:0]          eligible;
@@ -110,6 +116,7 @@ typedef struct packed {
   logic                      insert;
   logic                      remove;
   logic                      list_empty;
+  logic                      has_right;
   logic                      entry_eligible;
   logic                      read_left;
   logic                      read_target;
