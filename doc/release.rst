@@ -32,8 +32,9 @@ earliest of the blocks, comparing key and then stamp, both wrap-safe. The
 second stage also compares the push of the cycle before, when that push became
 the first entry of its group, so that an entry due one cycle after its push is
 not passed over. The earliest head is taken when it is due, at most once per
-slot, and any group can be taken in consecutive slots. A final stage computes the visibility cycle
-of each release and presents it RELEASE_LEAD cycles ahead of that cycle.
+slot, and any group can be taken in consecutive slots. A final stage computes
+the visibility cycle of each release and presents it RELEASE_LEAD cycles ahead
+of that cycle.
 
 2. Parameters
 =============
@@ -171,6 +172,14 @@ entry, with the stamp of the push whose answer brings it into the engine, in
 one of OUTSIDE_SLOTS slots, and past those in one shared lower bound. An
 answer to a push frees every slot whose stamp it reaches.
 
+The depth is set by the engine's answer time L to a DEQ_HEAD, in cycles. A
+group released in consecutive slots loses one buffered entry every two cycles
+while the head report that refills it is on its way, and three entries cover
+the issue, response and merge cycles, so BUFFER_DEPTH must be at least
+L / 2 + 3. The engine model answers in 24 cycles and needs 15 entries. The
+engine specification bounds an answer only at 256 cycles, which would need
+131, so the depth is not reduced below 16.
+
 5.2 Head reports
 ----------------
 
@@ -195,10 +204,45 @@ held back, and head reports are applied in the cycle after they arrive.
 --------------------
 
 A taken entry's first due cycle is found from the time base of the last
-DUE_HISTORY (16) cycles. Its visibility cycle follows the rule of section
-3.3, and the release waits in a queue of OUTPUT_DEPTH entries for its
-presentation cycle. An entry is taken only while that queue has room, which
-keeps the scheduled releases less than 2 x OUTPUT_DEPTH cycles ahead.
+DUE_HISTORY (16) cycles. The time base never decreases, so the cycles in which
+the entry was already due form an unbroken run ending at the cycle that took
+it. Its visibility cycle follows the rule of section 3.3, and the release
+waits in a queue of OUTPUT_DEPTH entries for its presentation cycle. An entry
+is taken only while that queue has room, which keeps the scheduled releases
+less than 2 x OUTPUT_DEPTH cycles ahead.
+
+5.5 Pipeline
+------------
+
+Every stage holds at most one 24-bit wrap-safe compare, as the requirements
+set for the 425 MHz clock. Where a result used to need a second compare, the
+candidates are compared side by side and the result is picked afterwards. The
+stages are listed in the following table.
+
+=================== ===========================================================
+Stage               Compares in parallel, then the selection that follows
+=================== ===========================================================
+Push insert         Push key with every buffered key of its group, and the
+                    push and the last buffered entry with the group's last
+                    entry. The entries ahead of the push form a prefix, so the
+                    insert position needs no count.
+Head-report merge   Every reported entry with the fence and with every kept
+                    outside entry, and every kept entry's stamp with the
+                    answered push. The first entry after the fence selects the
+                    entries appended to the buffer.
+Selector, stage 1   All pairs of heads in a block of eight groups
+Selector, stage 2   All pairs of block winners and the late push, and every
+                    candidate's key with the time base
+Removal             No compare. A removal arrives late in the cycle, so the
+                    push and merge paths build their result on the buffer
+                    before it and shift by one entry at the end.
+Due cycle           Taken key with each of the DUE_HISTORY time bases, with
+                    the visibility cycle of every run length computed beside
+                    them
+Visibility cycle    Earliest visibility cycle with the next free slot, both
+                    kept ready as presentation cycles
+Presentation        Queued presentation cycle with the next cycle
+=================== ===========================================================
 
 6. Limits
 =========
@@ -210,7 +254,8 @@ limits are listed in the following table.
 Condition                          Effect when broken
 ================================== ============================================
 Engine answers a DEQ_HEAD within   Releases of one group in consecutive slots
-2 x (BUFFER_DEPTH - 3) cycles (26) fall behind their cycles
+the time of section 5.1 (26        fall behind their cycles
+cycles)
 Engine takes one request per push  Request queue fills, ``push_ready`` falls
 and one per release, which is one  and head reports come late
 per cycle when both run at one

@@ -23,9 +23,6 @@ module nmt_release
   if (NUM_TENANTS > CHILDREN_PER_GROUP) begin : g_tenant_check
     $error("nmt_release: NUM_TENANTS must not exceed one group");
   end
-  if (RELEASE_HEAD_N > BUFFER_DEPTH) begin : g_head_check
-    $error("nmt_release: the head report must not exceed the group buffer");
-  end
 
   logic clk;
   logic rst_n;

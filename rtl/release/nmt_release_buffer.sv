@@ -37,18 +37,17 @@ module nmt_release_buffer
     input key_t               retire_stamp,
 
     // Group state
-    output logic                         head_valid   [GROUPS],
-    output release_entry_t               head_entry   [GROUPS],
-    output logic                         unknown      [GROUPS],
-    output logic           [ FILL_W-1:0] length       [GROUPS],
-    output logic           [COUNT_W-1:0] count        [GROUPS],
-    output release_entry_t               fence        [GROUPS],
+    output logic                         head_valid[         GROUPS],
+    output release_entry_t               head_entry[         GROUPS],
+    output logic                         unknown   [         GROUPS],
+    output logic           [ FILL_W-1:0] length    [         GROUPS],
+    output logic           [COUNT_W-1:0] count     [         GROUPS],
+    output release_entry_t               fence     [         GROUPS],
     // Outside entries of the answered group that may still be in flight
-    output logic                         kept_valid   [OUTSIDE_SLOTS+1],
-    output release_entry_t               kept_entry   [OUTSIDE_SLOTS+1]
+    output logic                         kept_valid[OUTSIDE_SLOTS+1],
+    output release_entry_t               kept_entry[OUTSIDE_SLOTS+1]
 );
 
-  localparam int unsigned IDX_W = $clog2(DEPTH);
 
   // --------------------------------------------------------------------------
   // State
@@ -80,14 +79,20 @@ module nmt_release_buffer
   // --------------------------------------------------------------------------
   // Push path
   // --------------------------------------------------------------------------
-  release_entry_t               push_old           [DEPTH];
+  // A removal of this cycle arrives late from the selector, so both paths
+  // build their result on the entries before it and shift by one at the end.
+  release_entry_t               push_old            [  DEPTH];
   logic           [ FILL_W-1:0] push_length;
   logic           [COUNT_W-1:0] push_count;
+  logic                         push_popped;
+  logic           [ FILL_W-1:0] push_left_length;
+  logic           [COUNT_W-1:0] push_left_count;
   logic           [  DEPTH-1:0] push_ahead;
   logic                         push_inside;
   logic                         push_insert;
   logic                         push_drop;
-  release_entry_t               push_new           [DEPTH];
+  release_entry_t               push_spread         [DEPTH+1];
+  release_entry_t               push_new            [  DEPTH];
   logic           [ FILL_W-1:0] push_new_length;
   logic                         push_set_fence;
   release_entry_t               push_fence;
@@ -99,22 +104,18 @@ module nmt_release_buffer
   logic                         push_new_last;
 
   always_comb begin
-    // Target group after this cycle's pop
-    push_old    = entry_q[push_group];
-    push_length = length_q[push_group];
-    push_count  = count_q[push_group];
-    if (pop_en && (pop_group == push_group)) begin
-      for (int unsigned i = 0; i + 1 < DEPTH; i++) begin
-        push_old[i] = entry_q[push_group][i+1];
-      end
-      push_length = push_length - FILL_W'(1);
-      push_count  = push_count - COUNT_W'(1);
-    end
+    push_old         = entry_q[push_group];
+    push_length      = length_q[push_group];
+    push_count       = count_q[push_group];
+    push_popped      = pop_en && (pop_group == push_group);
+    push_left_length = push_length - FILL_W'(push_popped);
+    push_left_count  = push_count - COUNT_W'(push_popped);
 
-    // Older entries of equal key stay ahead. The buffer is sorted, so the
-    // entries ahead of the push form a prefix and no count is needed.
+    // Older entries of equal key stay ahead, and so does a head being
+    // removed. The buffer is sorted, so the entries ahead form a prefix.
     for (int unsigned i = 0; i < DEPTH; i++) begin
-      push_ahead[i] = (FILL_W'(i) < push_length) && key_le(push_old[i].rank, push_entry.rank);
+      push_ahead[i] = (FILL_W'(i) < push_length) &&
+          (((i == 0) && push_popped) || key_le(push_old[i].rank, push_entry.rank));
     end
     push_inside = 1'b0;
     for (int unsigned i = 0; i < DEPTH; i++) begin
@@ -124,72 +125,85 @@ module nmt_release_buffer
     end
 
     // Insert inside the known entries, or append to a complete group
-    push_insert = push_inside ||
-        ((COUNT_W'(push_length) == push_count) && (push_length < FILL_W'(DEPTH)));
-    push_drop = push_insert && (push_length == FILL_W'(DEPTH));
+    push_insert = push_inside || ((COUNT_W'(push_length) == push_count) &&
+        (push_popped || (push_length < FILL_W'(DEPTH))));
+    push_drop = push_insert && !push_popped && (push_length == FILL_W'(DEPTH));
 
-    for (int unsigned i = 0; i < DEPTH; i++) begin
-      if (push_ahead[i]) begin
-        push_new[i] = push_old[i];
+    // Entries with the push in place, one more than the buffer holds
+    for (int unsigned i = 0; i <= DEPTH; i++) begin
+      if ((i < DEPTH) && push_ahead[i%DEPTH]) begin
+        push_spread[i] = push_old[i%DEPTH];
       end else if ((i == 0) || push_ahead[(i+DEPTH-1)%DEPTH]) begin
-        push_new[i] = push_entry;
+        push_spread[i] = push_entry;
       end else begin
-        push_new[i] = push_old[(i+DEPTH-1)%DEPTH];
+        push_spread[i] = push_old[(i+DEPTH-1)%DEPTH];
       end
     end
-    push_new_length = (push_insert && !push_drop) ? push_length + FILL_W'(1) : push_length;
+    for (int unsigned i = 0; i < DEPTH; i++) begin
+      push_new[i] = push_popped ? push_spread[i+1] : push_spread[i];
+    end
+    push_new_length = (push_insert && !push_drop) ? push_left_length + FILL_W'(1) :
+        push_left_length;
 
     // The last entry of the buffer bounds the known part of the group
     push_set_fence = push_insert && (push_drop || !push_inside);
-    push_fence = push_drop ? push_new[DEPTH-1] : push_entry;
+    push_fence = push_drop ? push_spread[DEPTH-1] : push_entry;
 
     // A dropped or unbuffered entry may still be on its way to the engine.
     // Only one that comes before the last entry of the group can hide
     // between reported entries. Both candidates are compared at once.
     push_last = last_q[push_group];
-    push_new_last = (push_count == '0) || key_le(push_last.rank, push_entry.rank);
+    push_new_last = (push_left_count == '0) || key_le(push_last.rank, push_entry.rank);
     push_new_before = entry_before(push_entry, push_last);
     push_dropped_before = entry_before(push_old[DEPTH-1], push_last);
     push_outside_entry = push_drop ? push_old[DEPTH-1] : push_entry;
-    push_outside = (push_drop || !push_insert) && (push_count != '0) &&
+    push_outside = (push_drop || !push_insert) && (push_left_count != '0) &&
         (push_drop ? push_dropped_before : push_new_before);
 
-    push_head = push_en && push_insert && !push_ahead[0];
+    push_head = push_en && push_insert && (push_popped ? !push_ahead[1] : !push_ahead[0]);
   end
 
   // --------------------------------------------------------------------------
   // Merge path
   // --------------------------------------------------------------------------
-  release_entry_t              merge_old        [DEPTH];
+  release_entry_t              merge_old        [  DEPTH];
   logic           [FILL_W-1:0] merge_length;
+  logic                        merge_popped;
   logic           [FILL_W-1:0] merge_room;
   logic           [FILL_W-1:0] merge_take;
-  release_entry_t              merge_new        [DEPTH];
+  release_entry_t              merge_spread     [DEPTH+1];
+  release_entry_t              merge_new        [  DEPTH];
   logic           [FILL_W-1:0] merge_new_length;
+  release_entry_t              merge_fence;
 
   always_comb begin
     merge_old    = entry_q[merge_group];
     merge_length = length_q[merge_group];
-    if (pop_en && (pop_group == merge_group)) begin
-      for (int unsigned i = 0; i + 1 < DEPTH; i++) begin
-        merge_old[i] = entry_q[merge_group][i+1];
-      end
-      merge_length = merge_length - FILL_W'(1);
-    end
+    merge_popped = pop_en && (pop_group == merge_group);
 
-    merge_room = FILL_W'(DEPTH) - merge_length;
-    merge_take = (merge_count < merge_room) ? merge_count : merge_room;
+    merge_room   = FILL_W'(DEPTH) - merge_length + FILL_W'(merge_popped);
+    merge_take   = (merge_count < merge_room) ? merge_count : merge_room;
 
-    for (int unsigned i = 0; i < DEPTH; i++) begin
-      merge_new[i] = merge_old[i];
+    // Reported entries after the buffered ones, one more than the buffer holds
+    for (int unsigned i = 0; i <= DEPTH; i++) begin
+      merge_spread[i] = merge_old[i%DEPTH];
       for (int unsigned j = 0; j < HEAD_N; j++) begin
-        if ((FILL_W'(i) >= merge_length) && (FILL_W'(i) - merge_length == FILL_W'(j)) &&
-            (FILL_W'(j) < merge_take)) begin
-          merge_new[i] = merge_entry[j];
+        if (FILL_W'(i) == merge_length + FILL_W'(j)) begin
+          merge_spread[i] = merge_entry[j];
         end
       end
     end
-    merge_new_length = merge_length + merge_take;
+    for (int unsigned i = 0; i < DEPTH; i++) begin
+      merge_new[i] = merge_popped ? merge_spread[i+1] : merge_spread[i];
+    end
+    merge_new_length = merge_length - FILL_W'(merge_popped) + merge_take;
+
+    merge_fence      = merge_entry[0];
+    for (int unsigned j = 1; j < HEAD_N; j++) begin
+      if (FILL_W'(j) + FILL_W'(1) == merge_take) begin
+        merge_fence = merge_entry[j];
+      end
+    end
   end
 
   // --------------------------------------------------------------------------
@@ -272,7 +286,7 @@ module nmt_release_buffer
         if (pushed && push_set_fence) begin
           fence_q[g] <= push_fence;
         end else if (merged) begin
-          fence_q[g] <= merge_new[IDX_W'(merge_new_length-FILL_W'(1))];
+          fence_q[g] <= merge_fence;
         end
 
         // Last entry of the group

@@ -8,8 +8,8 @@ module nmt_release_core
     parameter int unsigned NUM_FLOWS   = nmt_pkg::FLOWS,
     parameter int unsigned NUM_TENANTS = nmt_pkg::TENANTS
 ) (
-    nmt_release_if.unit   bus,
-    nmt_olist_if.client   list_bus
+    nmt_release_if.unit bus,
+    nmt_olist_if.client list_bus
 );
 
   localparam int unsigned FLOW_GROUPS = NUM_FLOWS / CHILDREN_PER_GROUP;
@@ -29,11 +29,14 @@ module nmt_release_core
   if (NUM_TENANTS > CHILDREN_PER_GROUP) begin : g_tenant_check
     $error("nmt_release_core: NUM_TENANTS must not exceed one group");
   end
+  if (RELEASE_HEAD_N > BUFFER_DEPTH) begin : g_head_check
+    $error("nmt_release_core: the head report must not exceed the group buffer");
+  end
 
   logic clk;
   logic rst_n;
 
-  assign clk   = bus.clk;
+  assign clk = bus.clk;
   assign rst_n = bus.rst_n;
 
   assign bus.init_done = list_bus.init_done;
@@ -43,8 +46,8 @@ module nmt_release_core
   // Requests carry no tag and no key, and the op pulse repeats perf_push.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [RELEASE_TAG_W-1:0] engine_tag;
-  key_t                    engine_key;
-  logic                    engine_op;
+  key_t                     engine_key;
+  logic                     engine_op;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign engine_tag = list_bus.rsp_tag;
@@ -100,17 +103,17 @@ module nmt_release_core
   logic           [GROUP_W-1:0] pop_group;
   logic                         push_head;
   logic                         merge_en;
-  release_entry_t               merge_entry   [RELEASE_HEAD_N];
+  release_entry_t               merge_entry [ RELEASE_HEAD_N];
   logic           [ FILL_W-1:0] merge_count;
   logic                         retire_en;
-  logic                         kept_valid    [OUTSIDE_SLOTS+1];
-  release_entry_t               kept_entry    [OUTSIDE_SLOTS+1];
-  logic                         head_valid    [        GROUPS];
-  release_entry_t               head_entry    [        GROUPS];
-  logic                         unknown       [        GROUPS];
-  logic           [ FILL_W-1:0] group_length  [        GROUPS];
-  logic           [COUNT_W-1:0] group_count   [        GROUPS];
-  release_entry_t               group_fence   [        GROUPS];
+  logic                         kept_valid  [OUTSIDE_SLOTS+1];
+  release_entry_t               kept_entry  [OUTSIDE_SLOTS+1];
+  logic                         head_valid  [         GROUPS];
+  release_entry_t               head_entry  [         GROUPS];
+  logic                         unknown     [         GROUPS];
+  logic           [ FILL_W-1:0] group_length[         GROUPS];
+  logic           [COUNT_W-1:0] group_count [         GROUPS];
+  release_entry_t               group_fence [         GROUPS];
 
   nmt_release_buffer #(
       .GROUPS (GROUPS),
@@ -120,29 +123,29 @@ module nmt_release_core
       .COUNT_W(COUNT_W),
       .FILL_W (FILL_W)
   ) u_buffer (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .pop_en       (pop_en),
-      .pop_group    (pop_group),
-      .push_en      (push_fire),
-      .push_group   (push_group),
-      .push_entry   (push_entry),
-      .push_head    (push_head),
-      .merge_en     (merge_en),
-      .merge_group  (resp_group_q),
-      .merge_entry  (merge_entry),
-      .merge_count  (merge_count),
-      .retire_en    (retire_en),
-      .retire_group (resp_group_q),
-      .retire_stamp (resp_entry_q.key),
-      .head_valid   (head_valid),
-      .head_entry   (head_entry),
-      .unknown      (unknown),
-      .length       (group_length),
-      .count        (group_count),
-      .fence        (group_fence),
-      .kept_valid   (kept_valid),
-      .kept_entry   (kept_entry)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .pop_en      (pop_en),
+      .pop_group   (pop_group),
+      .push_en     (push_fire),
+      .push_group  (push_group),
+      .push_entry  (push_entry),
+      .push_head   (push_head),
+      .merge_en    (merge_en),
+      .merge_group (resp_group_q),
+      .merge_entry (merge_entry),
+      .merge_count (merge_count),
+      .retire_en   (retire_en),
+      .retire_group(resp_group_q),
+      .retire_stamp(resp_entry_q.key),
+      .head_valid  (head_valid),
+      .head_entry  (head_entry),
+      .unknown     (unknown),
+      .length      (group_length),
+      .count       (group_count),
+      .fence       (group_fence),
+      .kept_valid  (kept_valid),
+      .kept_entry  (kept_entry)
   );
 
   // --------------------------------------------------------------------------
@@ -238,6 +241,9 @@ module nmt_release_core
   assign list_bus.dec_entry               = deq_eligible ? '0 : push_req_entry;
   assign list_bus.dec_key                 = '0;
   assign list_bus.dec_tag                 = '0;
+  assign list_bus.dec_pend_valid          = 1'b0;
+  assign list_bus.dec_pend_eligible       = 1'b0;
+  assign list_bus.dec_pend_key            = '0;
   assign deq_req_ready                    = deq_eligible && list_bus.dec_ready;
   assign push_req_ready                   = !deq_eligible && push_req_valid && list_bus.dec_ready;
 
@@ -285,9 +291,9 @@ module nmt_release_core
 
   always_comb begin
     for (int unsigned i = 0; i < RELEASE_HEAD_N; i++) begin
-      known[i] = HEAD_CNT_W'(i) < resp_head_count_q;
+      known[i]       = HEAD_CNT_W'(i) < resp_head_count_q;
       after_fence[i] = known[i] && entry_before(fence, resp_head_q[i]);
-      hidden[i] = 1'b0;
+      hidden[i]      = 1'b0;
       for (int unsigned k = 0; k <= OUTSIDE_SLOTS; k++) begin
         if (kept_valid[k] && entry_before(kept_entry[k], resp_head_q[i])) begin
           hidden[i] = 1'b1;

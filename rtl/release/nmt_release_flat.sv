@@ -51,22 +51,22 @@ module nmt_release_flat
     output logic         [RELEASE_TAG_W-1:0] mnt_tag,
 
     // Engine responses and head reports
-    input logic                                      rsp_valid,
-    input olist_op_e                                 rsp_op,
-    input logic          [              GROUP_W-1:0] rsp_parent,
-    input logic          [        RELEASE_TAG_W-1:0] rsp_tag,
-    input olist_status_e                             rsp_status,
-    input olist_entry_t                              rsp_entry,
-    input key_t                                      rsp_key,
-    input logic                                      head_valid,
-    input logic          [              GROUP_W-1:0] head_parent,
-    input logic          [           HEAD_CNT_W-1:0] head_count,
-    input olist_entry_t  [       RELEASE_HEAD_N-1:0] head_entry,
-    input logic                                      engine_init_done,
-    input logic                                      perf_op,
-    input logic                                      perf_replay,
-    input logic                                      perf_bank_stall,
-    input logic                                      perf_hazard_stall
+    input logic                               rsp_valid,
+    input olist_op_e                          rsp_op,
+    input logic          [       GROUP_W-1:0] rsp_parent,
+    input logic          [ RELEASE_TAG_W-1:0] rsp_tag,
+    input olist_status_e                      rsp_status,
+    input olist_entry_t                       rsp_entry,
+    input key_t                               rsp_key,
+    input logic                               head_valid,
+    input logic          [       GROUP_W-1:0] head_parent,
+    input logic          [    HEAD_CNT_W-1:0] head_count,
+    input olist_entry_t  [RELEASE_HEAD_N-1:0] head_entry,
+    input logic                               engine_init_done,
+    input logic                               perf_op,
+    input logic                               perf_replay,
+    input logic                               perf_bank_stall,
+    input logic                               perf_hazard_stall
 );
 
   // --------------------------------------------------------------------------
@@ -134,6 +134,21 @@ module nmt_release_flat
   assign list_bus.perf_replay       = perf_replay;
   assign list_bus.perf_bank_stall   = perf_bank_stall;
   assign list_bus.perf_hazard_stall = perf_hazard_stall;
+
+  // Signals that only the engine and the checker read
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic engine_side;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign engine_side = ^{
+      list_bus.clk,
+      list_bus.rst_n,
+      list_bus.mnt_ready,
+      list_bus.rsp_status,
+      list_bus.dec_pend_valid,
+      list_bus.dec_pend_eligible,
+      list_bus.dec_pend_key
+  };
 
   for (genvar i = 0; i < RELEASE_HEAD_N; i++) begin : g_head
     assign list_bus.head_entry[i] = head_entry[i];

@@ -35,15 +35,16 @@ module nmt_release_min
     end
   end
 
+  // At most one entry wins, so the outputs are a plain AND-OR of the winners
   always_comb begin
     best_valid = 1'b0;
     best_index = '0;
-    best_entry = entry[0];
+    best_entry = '0;
     for (int unsigned i = 0; i < WIDTH; i++) begin
       if (wins[i]) begin
         best_valid = 1'b1;
-        best_index = INDEX_W'(i);
-        best_entry = entry[i];
+        best_index = best_index | INDEX_W'(i);
+        best_entry = best_entry | entry[i];
       end
     end
   end

@@ -25,7 +25,6 @@ module nmt_release_timing
     output logic          rel_late
 );
 
-  localparam int unsigned COUNT_W = $clog2(DUE_HISTORY + 1);
   localparam int unsigned QUEUE_W = 1 + ENTRY_ID_W + CYCLE_W;
   localparam int unsigned LEVEL_W = $clog2(OUTPUT_DEPTH + 1);
 
@@ -78,19 +77,28 @@ module nmt_release_timing
   // Stage B: first due cycle
   // --------------------------------------------------------------------------
   // The history holds the time of the cycle that took the entry and of the
-  // cycles before it, so the count of cycles in which the entry was already
-  // due gives its due cycle.
-  logic          [COUNT_W-1:0] due_count;
-  logic                        due_valid_q;
-  cycle_t                      due_cycle_q;
-  release_kind_e               due_kind_q;
-  entry_id_t                   due_id_q;
+  // cycles before it. The time base never falls, so the cycles in which the
+  // entry was already due are a prefix, and the end of the prefix picks the
+  // earliest visibility cycle from offsets computed beside the compares.
+  logic          [DUE_HISTORY-1:0] due_seen;
+  logic          [DUE_HISTORY-1:0] due_first;
+  cycle_t                          due_earliest;
+  logic                            due_valid_q;
+  cycle_t                          earliest_q;
+  cycle_t                          earliest_next_q;
+  cycle_t                          earliest_present_q;
+  release_kind_e                   due_kind_q;
+  entry_id_t                       due_id_q;
 
   always_comb begin
-    due_count = '0;
     for (int unsigned j = 0; j < DUE_HISTORY; j++) begin
-      if (history_valid_q[j] && key_le(taken_key_q, history_key_q[j])) begin
-        due_count = due_count + COUNT_W'(1);
+      due_seen[j] = history_valid_q[j] && key_le(taken_key_q, history_key_q[j]);
+    end
+    due_earliest = due_seen[0] ? '0 : cycle_q + CYCLE_W'(N_REL);
+    for (int unsigned j = 0; j < DUE_HISTORY; j++) begin
+      due_first[j] = due_seen[j] && ((j + 1 == DUE_HISTORY) || !due_seen[(j+1)%DUE_HISTORY]);
+      if (due_first[j]) begin
+        due_earliest = due_earliest | (cycle_q + CYCLE_W'(N_REL) - CYCLE_W'(j + 1));
       end
     end
   end
@@ -101,30 +109,43 @@ module nmt_release_timing
     end else begin
       due_valid_q <= taken_valid_q;
     end
-    due_cycle_q <= cycle_q - CYCLE_W'(due_count);
-    due_kind_q  <= taken_kind_q;
-    due_id_q    <= taken_id_q;
+    earliest_q         <= due_earliest;
+    earliest_next_q    <= due_earliest + CYCLE_W'(SLOT_CYCLES);
+    earliest_present_q <= due_earliest - CYCLE_W'(RELEASE_LEAD);
+    due_kind_q         <= taken_kind_q;
+    due_id_q           <= taken_id_q;
   end
 
   // --------------------------------------------------------------------------
   // Stage C: visibility cycle
   // --------------------------------------------------------------------------
+  // The next free slot is also kept advanced by one slot and moved back to
+  // its presentation cycle, so that only the compare stays in this stage.
   cycle_t next_slot_q;
-  cycle_t earliest;
-  cycle_t visible;
+  cycle_t next_slot_after_q;
+  cycle_t next_present_q;
+  logic   slot_bound;
+  cycle_t present;
 
-  assign earliest = due_cycle_q + CYCLE_W'(N_REL);
-  assign visible  = cycle_le(earliest, next_slot_q) ? next_slot_q : earliest;
+  assign slot_bound = cycle_le(earliest_q, next_slot_q);
+  assign present    = slot_bound ? next_present_q : earliest_present_q;
 
   // The slot bound follows the cycle count while the list is idle, so that
   // it never falls half a range behind.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      next_slot_q <= '0;
+      next_slot_q       <= '0;
+      next_slot_after_q <= CYCLE_W'(SLOT_CYCLES);
+      next_present_q    <= -CYCLE_W'(RELEASE_LEAD);
     end else if (due_valid_q) begin
-      next_slot_q <= visible + CYCLE_W'(SLOT_CYCLES);
+      next_slot_q <= slot_bound ? next_slot_after_q : earliest_next_q;
+      next_slot_after_q <= (slot_bound ? next_slot_after_q : earliest_next_q) +
+          CYCLE_W'(SLOT_CYCLES);
+      next_present_q <= (slot_bound ? next_slot_after_q : earliest_next_q) - CYCLE_W'(RELEASE_LEAD);
     end else if (!cycle_le(cycle_q, next_slot_q)) begin
-      next_slot_q <= cycle_q;
+      next_slot_q       <= cycle_q;
+      next_slot_after_q <= cycle_q + CYCLE_W'(SLOT_CYCLES);
+      next_present_q    <= cycle_q - CYCLE_W'(RELEASE_LEAD);
     end
   end
 
@@ -144,9 +165,8 @@ module nmt_release_timing
   /* verilator lint_on UNUSEDSIGNAL */
   release_kind_e               queue_kind;
   entry_id_t                   queue_id;
-  cycle_t                      queue_visible;
   cycle_t                      present_cycle;
-  cycle_t                      next_cycle;
+  cycle_t                      next_cycle_q;
 
   nmt_fifo_flop #(
       .WIDTH(QUEUE_W),
@@ -156,7 +176,7 @@ module nmt_release_timing
       .rst_n    (rst_n),
       .in_valid (due_valid_q),
       .in_ready (queue_in_ready),
-      .in_data  ({due_kind_q, due_id_q, visible}),
+      .in_data  ({due_kind_q, due_id_q, present}),
       .out_valid(queue_out_valid),
       .out_ready(queue_out_ready),
       .out_data (queue_out_data),
@@ -165,7 +185,7 @@ module nmt_release_timing
       .empty    (queue_empty)
   );
 
-  assign {queue_kind, queue_id, queue_visible} = queue_out_data;
+  assign {queue_kind, queue_id, present_cycle} = queue_out_data;
 
   // Room for the queue, the two stages ahead of it and one more entry
   assign pop_room = (32'(queue_level) + 32'(taken_valid_q) + 32'(due_valid_q)) < OUTPUT_DEPTH - 1;
@@ -173,9 +193,17 @@ module nmt_release_timing
   // --------------------------------------------------------------------------
   // Presentation
   // --------------------------------------------------------------------------
-  assign present_cycle = queue_visible - CYCLE_W'(RELEASE_LEAD);
-  assign next_cycle = cycle_q + CYCLE_W'(1);
-  assign queue_out_ready = queue_out_valid && cycle_le(present_cycle, next_cycle);
+  // The queue keeps the presentation cycle, and the cycle count is kept one
+  // ahead as well, so one compare decides each presentation.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      next_cycle_q <= CYCLE_W'(1);
+    end else begin
+      next_cycle_q <= next_cycle_q + CYCLE_W'(1);
+    end
+  end
+
+  assign queue_out_ready = queue_out_valid && cycle_le(present_cycle, next_cycle_q);
 
   logic rel_valid_q;
 
@@ -185,7 +213,7 @@ module nmt_release_timing
       rel_late    <= 1'b0;
     end else begin
       rel_valid_q <= queue_out_ready;
-      rel_late    <= queue_out_ready && (present_cycle != next_cycle);
+      rel_late    <= queue_out_ready && (present_cycle != next_cycle_q);
     end
     rel_kind <= queue_kind;
     rel_id   <= queue_id;

@@ -1,3 +1,9 @@
 -f rtl/olist/olist.f
--f rtl/release/release_core.f
+rtl/release/nmt_release_pkg.sv
+rtl/if/nmt_release_if.sv
+rtl/release/nmt_release_min.sv
+rtl/release/nmt_release_select.sv
+rtl/release/nmt_release_buffer.sv
+rtl/release/nmt_release_timing.sv
+rtl/release/nmt_release_core.sv
 rtl/release/nmt_release.sv
