@@ -4,6 +4,9 @@
  */
 #include "nmt_model.h"
 
+#include "fluid_check.h"
+
+#include <stdarg.h>
 #include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
@@ -25,6 +28,7 @@ enum step {
   STEP_BEGIN = 0,
   STEP_REGISTER,
   STEP_COMMAND,
+  STEP_REFILL,
   STEP_RELEASE,
   STEP_EVENT,
   STEP_COMPLETION,
@@ -38,7 +42,8 @@ enum input_kind {
   IN_PAUSE,
   IN_COMMAND,
   IN_EVENT,
-  IN_COMPLETION
+  IN_COMPLETION,
+  IN_CLEAR
 };
 
 /* ----------------------------------------------------------------------------
@@ -58,6 +63,7 @@ typedef struct {
   u128     release;
   uint64_t listed_seq;
   uint64_t release_entry;
+  uint32_t deferring_tenant;
   uint32_t prev;
   uint32_t next;
 } mflow_t;
@@ -78,6 +84,9 @@ typedef struct {
   uint32_t head;
   uint64_t listed_seq;
   uint64_t release_entry;
+  u128     grant_release;
+  uint32_t deferred_flow;
+  uint64_t refill_due;
   uint32_t flow_first;
   uint64_t weight_sum;
   uint32_t flow_count;
@@ -133,6 +142,11 @@ typedef struct {
 } input_t;
 
 typedef struct {
+  uint32_t tenant;
+  uint64_t due;
+} refill_t;
+
+typedef struct {
   uint32_t flows;
   uint32_t tenants;
 
@@ -160,6 +174,22 @@ typedef struct {
   uint32_t  due_size;
   uint64_t  last_release;
   int       have_release;
+
+  /* Refills in flight, in start order */
+  refill_t *refill;
+  uint32_t  refill_head;
+  uint32_t  refill_count;
+  uint32_t  refill_size;
+
+  /* Decision bookkeeping */
+  uint64_t possible_since;
+  uint64_t last_wait;
+  uint64_t decisions;
+  uint32_t dropped;
+
+  /* Optional fluid-share checker fed in visibility order */
+  fluid_check_t *fluid;
+  uint64_t       fluid_failures;
 
   /* Posted inputs */
   input_t  *input;
@@ -306,7 +336,9 @@ static int better(const child_t *a, const child_t *b) {
   return a->seq < b->seq;
 }
 
-static uint32_t choose_flow(mtenant_t *t) {
+/* Flow that the choice would take with V = vtime, and the clamped V, without
+ * changing anything. NONE when no flow is listed. */
+static uint32_t best_flow(const mtenant_t *t, uint64_t vtime, uint64_t *clamped) {
   uint32_t best = NONE;
   uint32_t min_start = 0;
   int      first = 1;
@@ -318,19 +350,45 @@ static uint32_t choose_flow(mtenant_t *t) {
     if (first || key_lt(s, min_start)) min_start = s;
     first = 0;
   }
+  *clamped = vtime;
   if (first) return NONE;
-  t->vtime = clamp_vtime(t->vtime, min_start);
+  vtime = clamp_vtime(vtime, min_start);
+  *clamped = vtime;
 
   for (uint32_t id = t->flow_first; id != NONE; id = model.flow[id].next) {
-    mflow_t *f = &model.flow[id];
-    child_t  c = {f->start, f->finish, f->listed_seq};
+    const mflow_t *f = &model.flow[id];
+    child_t        c = {f->start, f->finish, f->listed_seq};
 
-    if (!key_le(key_of(f->start), key_of(t->vtime))) continue;
+    if (!key_le(key_of(f->start), key_of(vtime))) continue;
     if (best == NONE || better(&c, &best_child)) {
       best = id;
       best_child = c;
     }
   }
+  return best;
+}
+
+static uint32_t min_start_key(const mtenant_t *t) {
+  uint32_t min_start = 0;
+  int      first = 1;
+
+  for (uint32_t id = t->flow_first; id != NONE; id = model.flow[id].next) {
+    uint32_t s = key_of(model.flow[id].start);
+
+    if (first || key_lt(s, min_start)) min_start = s;
+    first = 0;
+  }
+  return min_start;
+}
+
+/* The choice of section 6.5: the clamp is kept in V_t and the chosen flow
+ * leaves the list */
+static uint32_t choose_flow(mtenant_t *t) {
+  uint64_t clamped;
+  uint32_t best = best_flow(t, t->vtime, &clamped);
+
+  if (best == NONE) return NONE;
+  t->vtime = clamped;
   flow_list_remove(t, best);
   return best;
 }
@@ -367,6 +425,9 @@ static uint32_t choose_tenant(mclass_t *c, uint64_t *vtime) {
 /* ----------------------------------------------------------------------------
  * Release list
  * ----------------------------------------------------------------------------
+ * Not yet exercised at the top level, where the release list, pacing and
+ * tenant shaping are not built yet. The hand-worked cases cover them.
+ *
  * Entries are ordered by release key (the ceiling of the release time) and
  * then by stamp. Release horizons stay below 2^23 ns, so the full-width
  * ceiling orders them as the wrap-safe key does.
@@ -491,6 +552,13 @@ static void tenant_tag_new_backlog(mtenant_t *t) {
   t->finish = t->start + length_tag(model.flow[t->head].len, t->inv_weight);
 }
 
+static void tenant_wait(uint32_t id, u128 release) {
+  mtenant_t *t = &model.tenant[id];
+
+  t->state = NMT_TENANT_WAITING;
+  t->release_entry = release_push(1, id, release);
+}
+
 /* Inactive tenant with a new head: listed with tokens not negative,
  * otherwise waiting for them */
 static void tenant_new_backlog(uint32_t id) {
@@ -502,11 +570,86 @@ static void tenant_new_backlog(uint32_t id) {
     tenant_list(id);
     return;
   }
-  t->state = NMT_TENANT_WAITING;
-  t->release_entry = release_push(1, id, bucket_release(t));
+  tenant_wait(id, bucket_release(t));
 }
 
-/* A ready flow is tagged and placed (section 6.6). A flow that becomes the
+/* ----------------------------------------------------------------------------
+ * Refill of section 6.5
+ * ----------------------------------------------------------------------------
+ * The choice is made when the refill starts, and the outcome lands N_REF
+ * cycles later in the refill step, ahead of releases and events.
+ */
+static void refill_start(uint32_t id) {
+  mtenant_t *t = &model.tenant[id];
+  uint32_t   head = choose_flow(t);
+
+  t->head = head;
+  if (head != NONE) model.flow[head].state = NMT_FLOW_HEAD;
+  t->state = NMT_TENANT_REFILLING;
+  t->refill_due = model.cycle + NMT_N_REF;
+
+  if (model.refill_count == model.refill_size) {
+    uint32_t  size = model.refill_size ? 2 * model.refill_size : 256;
+    refill_t *grown = (refill_t *)malloc(size * sizeof(refill_t));
+
+    for (uint32_t k = 0; k < model.refill_count; k++)
+      grown[k] = model.refill[(model.refill_head + k) % model.refill_size];
+    free(model.refill);
+    model.refill = grown;
+    model.refill_head = 0;
+    model.refill_size = size;
+  }
+  model.refill[(model.refill_head + model.refill_count++) % model.refill_size] =
+      (refill_t){id, t->refill_due};
+}
+
+/* Every outcome tags the tenant as a new backlog against V_c of the outcome
+ * cycle, and the bucket is not filled: negative tokens send the tenant to
+ * the release list with the time computed at its last grant. */
+static void refill_outcome(uint32_t id) {
+  mtenant_t *t = &model.tenant[id];
+
+  if (t->head == NONE) {
+    if (t->flow_first != NONE) {
+      refill_start(id);
+    } else {
+      t->state = NMT_TENANT_INACTIVE;
+    }
+    return;
+  }
+  tenant_tag_new_backlog(t);
+  if (!t->rate || t->tokens >= 0 || ceil_release(t->grant_release) <= now_ns()) {
+    tenant_list(id);
+    return;
+  }
+  tenant_wait(id, t->grant_release);
+}
+
+static void refill_step(void) {
+  while (model.refill_count) {
+    refill_t entry = model.refill[model.refill_head];
+
+    if (entry.due != model.cycle) break;
+    model.refill_head = (model.refill_head + 1) % model.refill_size;
+    model.refill_count--;
+    if (model.tenant[entry.tenant].state == NMT_TENANT_REFILLING &&
+        model.tenant[entry.tenant].refill_due == entry.due)
+      refill_outcome(entry.tenant);
+  }
+}
+
+/* A deferred tenant starts its refill once the granted flow has been placed
+ * by its post-grant event, wherever that flow now belongs */
+static void deferral_end(uint32_t flow) {
+  uint32_t id = model.flow[flow].deferring_tenant;
+
+  if (id == NONE) return;
+  model.flow[flow].deferring_tenant = NONE;
+  model.tenant[id].deferred_flow = NONE;
+  refill_start(id);
+}
+
+/* A ready flow is tagged and placed (section 6.7). A flow that becomes the
  * head without a choice clamps V_t to its own S. */
 static void flow_ready(uint32_t id, int new_backlog) {
   mflow_t   *f = &model.flow[id];
@@ -548,10 +691,11 @@ static void flow_backlog(uint32_t id, int new_backlog) {
   f->release_entry = release_push(0, id, f->release);
 }
 
-/* Withdrawal of an ungranted head: the next head is chosen as after a grant
- * but without charges, and the rank follows the new head. A listed tenant
- * left without flows goes inactive, a waiting one keeps its entry. Not yet
- * exercised for a waiting tenant. */
+/* Withdrawal of an ungranted head (section 5.4): the next head is chosen
+ * without deferral, refill delay or charges, and the rank follows the new
+ * head. A listed tenant left without flows goes inactive, a waiting one keeps
+ * its entry, and a refilling one hands the new head to its outcome. Not yet
+ * exercised. */
 static void withdraw_head(uint32_t flow) {
   uint32_t   id = model.flow[flow].tenant;
   mtenant_t *t = &model.tenant[id];
@@ -566,6 +710,7 @@ static void withdraw_head(uint32_t flow) {
     return;
   }
   model.flow[next].state = NMT_FLOW_HEAD;
+  if (t->state == NMT_TENANT_REFILLING) return;
   t->finish = t->start + length_tag(model.flow[next].len, t->inv_weight);
   if (t->state == NMT_TENANT_LISTED) {
     tenant_list_remove(&model.cls[t->cls], id);
@@ -631,6 +776,13 @@ static void release_step(void) {
  * Events and completions
  * ----------------------------------------------------------------------------
  */
+/* A frame counts as arrived in the fluid when the block sees it, at the
+ * visibility of the event that reports it as a new backlog or a post-grant
+ * length */
+static void fluid_arrival(uint32_t id, uint32_t len) {
+  if (model.fluid && fluid_arrive(model.fluid, id, len) != FLUID_OK) model.fluid_failures++;
+}
+
 static int apply_event(uint32_t id, uint32_t len, uint32_t flags) {
   mflow_t *f;
   int      post = (flags & NMT_EVT_POST_GRANT) != 0;
@@ -646,6 +798,7 @@ static int apply_event(uint32_t id, uint32_t len, uint32_t flags) {
       if (post) return NMT_ERR_EVT_UNEXPECTED;
       f->len = len;
       if (now_release() > f->release) f->release = now_release();
+      fluid_arrival(id, len);
       flow_backlog(id, 1);
       return -1;
 
@@ -654,20 +807,20 @@ static int apply_event(uint32_t id, uint32_t len, uint32_t flags) {
       if (f->removal_pending) {
         f->state = NMT_FLOW_FREE;
         f->removal_pending = 0;
-        return -1;
-      }
-      if (empty) {
+      } else if (empty) {
         flow_deferred_rebase(f);
         f->state = NMT_FLOW_IDLE;
-        return -1;
-      }
-      f->len = len;
-      if (f->rebase_from != NONE) {
-        flow_deferred_rebase(f);
-        flow_backlog(id, 1);
       } else {
-        flow_backlog(id, 0);
+        f->len = len;
+        fluid_arrival(id, len);
+        if (f->rebase_from != NONE) {
+          flow_deferred_rebase(f);
+          flow_backlog(id, 1);
+        } else {
+          flow_backlog(id, 0);
+        }
       }
+      deferral_end(id);
       return -1;
 
     default:
@@ -904,6 +1057,8 @@ static void move_flow(uint32_t id, uint32_t tenant) {
   mtenant_t *to = &model.tenant[tenant];
 
   if (old == tenant) return;
+  if (model.fluid && fluid_set_flow_inverse(model.fluid, id, tenant, f->inv_weight) != FLUID_OK)
+    model.fluid_failures++;
   from->weight_sum -= weight_of(f->inv_weight);
   to->weight_sum += weight_of(f->inv_weight);
   from->flow_count--;
@@ -987,7 +1142,8 @@ static void configure_tenant(uint32_t id, const uint32_t *a) {
     return;
   }
 
-  /* Not yet exercised: reconfiguration of a configured tenant */
+  /* Reconfiguration of a configured tenant. Not yet exercised with a change
+   * of class or with shaping on. */
   model.cls[t->cls].weight_sum -= weight_of(t->inv_weight);
   c->weight_sum += weight_of(a[2]);
   set_bucket(t, a[4], a[5], a[6]);
@@ -1075,10 +1231,13 @@ static int apply_command(const uint32_t *arg) {
       f->finish = model.tenant[a[1]].vtime;
       f->release = now_release();
       f->rebase_from = NONE;
+      f->deferring_tenant = NONE;
       f->prev = NONE;
       f->next = NONE;
       model.tenant[a[1]].weight_sum += weight_of(a[2]);
       model.tenant[a[1]].flow_count++;
+      if (model.fluid && fluid_set_flow_inverse(model.fluid, a[0], a[1], a[2]) != FLUID_OK)
+        model.fluid_failures++;
       break;
     }
 
@@ -1127,11 +1286,36 @@ static int class_may_take_part(const mclass_t *c) {
   return c->tenant_first != NONE;
 }
 
+static int any_class_may_take_part(void) {
+  for (uint32_t k = 0; k < NMT_CLASSES; k++)
+    if (class_may_take_part(&model.cls[k])) return 1;
+  return 0;
+}
+
+/* Section 6.5: the next-head choice is deferred when the granted flow h could
+ * be the next head once its post-grant event gives its new length */
+static int must_defer(const mtenant_t *t, const mflow_t *h, uint32_t *left_listed) {
+  uint64_t clamped;
+  uint32_t best = best_flow(t, t->vtime, &clamped);
+  uint32_t min_start;
+  uint32_t finish_key = key_of(h->finish);
+  uint32_t shortest_key = key_of(h->finish + length_tag(NMT_LEN_MIN, h->inv_weight));
+
+  *left_listed = best;
+  if (best == NONE) return 1;
+  min_start = min_start_key(t);
+  if (key_lt(key_of(t->vtime), min_start) && key_lt(finish_key, min_start)) return 1;
+  return key_le(finish_key, key_of(clamped)) &&
+         key_lt(shortest_key, key_of(model.flow[best].finish));
+}
+
 static int decide(uint32_t *flow, uint32_t *class_id, uint32_t *len, unsigned long long *time_ns) {
   uint32_t   k;
   mclass_t  *c;
   uint64_t   clamp;
   uint32_t   tid;
+  uint32_t   hid;
+  uint32_t   left_listed;
   mtenant_t *t;
   mflow_t   *h;
   uint64_t   w;
@@ -1139,45 +1323,43 @@ static int decide(uint32_t *flow, uint32_t *class_id, uint32_t *len, unsigned lo
   for (k = 0; k < NMT_CLASSES && !class_may_take_part(&model.cls[k]); k++) continue;
   if (k == NMT_CLASSES) return NMT_MODEL_NONE;
   c = &model.cls[k];
+  model.last_wait =
+      model.possible_since <= model.cycle ? model.cycle - model.possible_since : 0;
+  model.possible_since = UINT64_MAX;
+  model.decisions++;
 
   /* Class and grant */
   clamp = class_vtime(c);
   tid = choose_tenant(c, &clamp);
   t = &model.tenant[tid];
-  h = &model.flow[t->head];
-  *flow = t->head;
+  hid = t->head;
+  h = &model.flow[hid];
+  *flow = hid;
   *class_id = k;
   *len = h->len;
   *time_ns = now_ns();
   h->state = NMT_FLOW_IN_SERVICE;
+  if (model.fluid && fluid_grant(model.fluid, hid, h->len) != FLUID_OK) model.fluid_failures++;
 
   /* Tenant charges */
   t->vtime += sigma_tag(h->len, t->sigma);
   if (t->rate) {
     bucket_fill(t);
     t->tokens -= (s128)h->len << RATE_FRAC;
+    if (t->tokens < 0) t->grant_release = bucket_release(t);
   }
   if (h->inv_rate) h->release += (u128)h->len * h->inv_rate;
 
-  /* Next head and tenant route */
+  /* Refill, or deferral to the post-grant event of h with V_t unclamped and
+   * the flow the choice would take listed again at d */
   t->head = NONE;
-  t->state = NMT_TENANT_INACTIVE;
-  {
-    uint32_t next = choose_flow(t);
-
-    /* A tenant sent to wait keeps the tags of the granted frame */
-    if (next != NONE) {
-      t->head = next;
-      model.flow[next].state = NMT_FLOW_HEAD;
-      if (!t->rate || t->tokens >= 0) {
-        t->start = t->finish;
-        t->finish = t->start + length_tag(model.flow[next].len, t->inv_weight);
-        tenant_list(tid);
-      } else {
-        t->state = NMT_TENANT_WAITING;
-        t->release_entry = release_push(1, tid, bucket_release(t));
-      }
-    }
+  if (must_defer(t, h, &left_listed)) {
+    t->state = NMT_TENANT_DEFERRED;
+    t->deferred_flow = hid;
+    h->deferring_tenant = tid;
+    if (left_listed != NONE) model.flow[left_listed].listed_seq = ++model.seq;
+  } else {
+    refill_start(tid);
   }
 
   /* Class charges, V_c behind by D_V decisions */
@@ -1244,15 +1426,17 @@ static void apply_input(input_t *in) {
     case IN_INCREMENT:
       model.increment = a[0];
       break;
-    case IN_ENABLE: /* not yet exercised */
+    case IN_ENABLE:
       model.block_enabled = a[0] != 0;
       for (uint32_t k = 0; k < NMT_CLASSES; k++) model.cls[k].enabled = (a[1] >> k) & 1;
       break;
     case IN_CLASS: {
       mclass_t *c = &model.cls[a[0]];
 
-      /* Not yet exercised: class shaping and a refused sigma */
-      if (sigma_ok(a[1], c->weight_sum))
+      /* Not yet exercised: class shaping and a refused sigma. A write that
+       * the block has already accepted carries a[6] set and is not checked
+       * again. */
+      if (a[6] || sigma_ok(a[1], c->weight_sum))
         c->sigma = a[1];
       else
         in->result = NMT_CLASS_SIGMA_REFUSED;
@@ -1264,6 +1448,9 @@ static void apply_input(input_t *in) {
     }
     case IN_PAUSE:
       model.cls[a[0]].paused = a[1] != 0;
+      break;
+    case IN_CLEAR:
+      model.errors &= ~a[0];
       break;
     case IN_COMMAND:
       in->result = apply_command(a);
@@ -1279,11 +1466,13 @@ static void apply_input(input_t *in) {
   }
   if (in->result >= 0 && (in->kind == IN_EVENT || in->kind == IN_COMPLETION))
     model.errors |= 1u << in->result;
+  if (in->result >= 0 && in->kind == IN_EVENT) model.dropped++;
   in->done = 1;
 }
 
 static void run_step(int step) {
   model.step = step;
+  if (step == STEP_REFILL) refill_step();
   if (step == STEP_RELEASE) release_step();
   if (step == STEP_COMPLETION) land_charges();
 
@@ -1295,6 +1484,8 @@ static void run_step(int step) {
     apply_input(in);
   }
   if (step == STEP_REGISTER) model.inc_history[model.cycle % 4] = model.increment;
+  if (step == STEP_COMPLETION && model.possible_since == UINT64_MAX && any_class_may_take_part())
+    model.possible_since = model.cycle;
 }
 
 /* Runs every step up to (cycle, step), the decision step excepted */
@@ -1352,6 +1543,7 @@ static void free_model(void) {
   free(model.tenant);
   free(model.pending);
   free(model.due);
+  free(model.refill);
   free(model.input);
   free(model.heap);
   for (uint32_t k = 0; k < NMT_CLASSES; k++) free(model.cls[k].charges);
@@ -1369,9 +1561,11 @@ int nmt_model_init(uint32_t flows, uint32_t tenants) {
     model.flow[i].prev = NONE;
     model.flow[i].next = NONE;
     model.flow[i].rebase_from = NONE;
+    model.flow[i].deferring_tenant = NONE;
   }
   for (uint32_t i = 0; i < tenants; i++) {
     model.tenant[i].head = NONE;
+    model.tenant[i].deferred_flow = NONE;
     model.tenant[i].flow_first = NONE;
     model.tenant[i].prev = NONE;
     model.tenant[i].next = NONE;
@@ -1385,6 +1579,7 @@ int nmt_model_init(uint32_t flows, uint32_t tenants) {
   model.increment = NMT_INC_RESET;
   for (uint32_t k = 0; k < 4; k++) model.inc_history[k] = NMT_INC_RESET;
   model.step = STEP_BEGIN;
+  model.possible_since = UINT64_MAX;
   return NMT_MODEL_OK;
 }
 
@@ -1492,109 +1687,649 @@ uint32_t nmt_model_inflight(uint32_t class_id) {
  * Scoreboard calls
  * ----------------------------------------------------------------------------
  * Cycles here are edge counts of the testbench clock, and the reset call
- * gives the count of cycle 0.
+ * gives the count of cycle 0. Grants are held until every command that could
+ * take effect before their decision has posted its result, because the
+ * effect cycle of a command is known only from its result time.
  */
+#define BOARD_WAIT_MARGIN 8
+
+typedef struct {
+  uint64_t accepted;
+  uint32_t seq;
+  uint32_t opcode;
+  uint32_t word[6];
+} doorbell_t;
+
+typedef struct {
+  long long ticket;
+  uint64_t  effect;
+  uint32_t  seq;
+  uint32_t  opcode;
+  uint32_t  status;
+} posted_t;
+
+typedef struct {
+  uint32_t           flow;
+  uint32_t           cls;
+  uint32_t           len;
+  unsigned long long time_ns;
+  long long          hold_edge;
+} held_t;
+
+typedef struct {
+  uint64_t cycle;
+  uint32_t value;
+} increment_t;
+
+/* Growing array read from a head index */
+#define QUEUE(type) \
+  struct {          \
+    type    *item;  \
+    uint64_t head;  \
+    uint64_t count; \
+    uint64_t size;  \
+  }
+
+#define QUEUE_PUSH(q, value)                                                 \
+  do {                                                                       \
+    if ((q).count == (q).size) {                                             \
+      (q).size = (q).size ? 2 * (q).size : 256;                              \
+      (q).item = (__typeof__((q).item))realloc((q).item, (q).size * sizeof(*(q).item)); \
+    }                                                                        \
+    (q).item[(q).count++] = (value);                                         \
+  } while (0)
+
+#define QUEUE_LEFT(q) ((q).count - (q).head)
+
 static struct {
   int                open;
   uint32_t           flows;
   uint32_t           tenants;
   unsigned long long cycle0;
   uint32_t           xoff;
-  unsigned long long ignored_writes;
-  char               message[256];
+
+  /* Register shadows */
+  uint32_t ctrl;
+  uint32_t class_ctrl[NMT_CLASSES];
+  uint32_t class_rate[NMT_CLASSES];
+  uint32_t class_burst[NMT_CLASSES];
+  uint32_t class_inflight[NMT_CLASSES];
+  uint32_t class_sigma[NMT_CLASSES];
+  uint32_t arg[6];
+  uint32_t next_seq;
+  uint32_t time_inc;
+
+  QUEUE(increment_t) increments;
+  QUEUE(doorbell_t) doorbells;
+  QUEUE(posted_t) posted;
+  QUEUE(held_t) held;
+
+  uint64_t last_effect;
+  int      have_effect;
+  uint64_t last_decision;
+  int      have_decision;
+  uint64_t wait_bound;
+  uint64_t worst_wait;
+  uint64_t held_decisions;
+
+  fluid_check_t *fluid;
+  uint64_t       fluid_reported;
+
+  uint64_t grants_checked;
+  uint64_t commands_checked;
+  uint64_t failures;
+  char     message[512];
 } board;
+
+static void board_fail(const char *format, ...) __attribute__((format(printf, 1, 2)));
+
+static void board_fail(const char *format, ...) {
+  va_list ap;
+
+  va_start(ap, format);
+  vsnprintf(board.message, sizeof(board.message), format, ap);
+  va_end(ap);
+  board.failures++;
+}
 
 static unsigned long long model_cycle(long long cycle) {
   return cycle > (long long)board.cycle0 ? (unsigned long long)cycle - board.cycle0 : 0;
 }
 
+static uint32_t merge_bytes(uint32_t old, uint32_t data, uint32_t strb) {
+  uint32_t mask = 0;
+
+  for (int k = 0; k < 4; k++)
+    if (strb >> k & 1) mask |= 0xffu << (8 * k);
+  return (old & ~mask) | (data & mask);
+}
+
+static void board_clear(void) {
+  free(board.increments.item);
+  free(board.doorbells.item);
+  free(board.posted.item);
+  free(board.held.item);
+  memset(&board.increments, 0, sizeof(board.increments));
+  memset(&board.doorbells, 0, sizeof(board.doorbells));
+  memset(&board.posted, 0, sizeof(board.posted));
+  memset(&board.held, 0, sizeof(board.held));
+  board.xoff = 0;
+  board.ctrl = 0;
+  for (uint32_t k = 0; k < NMT_CLASSES; k++) {
+    board.class_ctrl[k] = 1;
+    board.class_rate[k] = 0;
+    board.class_burst[k] = 0;
+    board.class_inflight[k] = NMT_INFLIGHT_MAX;
+    board.class_sigma[k] = 1u << SIGMA_FRAC;
+  }
+  memset(board.arg, 0, sizeof(board.arg));
+  board.next_seq = 0;
+  board.time_inc = NMT_INC_RESET;
+  board.have_effect = 0;
+  board.have_decision = 0;
+  board.worst_wait = 0;
+  board.held_decisions = 0;
+}
+
+/* The model starts with the block disabled, as CTRL resets to zero */
+static void board_restart(void) {
+  nmt_model_init(board.flows, board.tenants);
+  board_clear();
+  model.block_enabled = 0;
+  if (board.fluid) fluid_destroy(board.fluid);
+  board.fluid = fluid_create(board.flows, board.tenants);
+  model.fluid = board.fluid;
+  board.fluid_reported = 0;
+}
+
 int nmt_model_open(const char *seed_name, int flows, int tenants) {
   (void)seed_name;
-  board.open = nmt_model_init((uint32_t)flows, (uint32_t)tenants) == NMT_MODEL_OK;
   board.flows = (uint32_t)flows;
   board.tenants = (uint32_t)tenants;
+  board.open = nmt_model_init(board.flows, board.tenants) == NMT_MODEL_OK;
+  board.failures = 0;
+  board.grants_checked = 0;
+  board.commands_checked = 0;
   snprintf(board.message, sizeof(board.message), "%s", board.open ? "ok" : "bad model sizes");
+  if (board.open) board_restart();
   return board.open ? NMT_MODEL_OK : NMT_MODEL_ABSENT;
 }
 
 void nmt_model_reset(long long cycle) {
   if (!board.open) return;
-  nmt_model_init(board.flows, board.tenants);
+  board_restart();
   board.cycle0 = (unsigned long long)cycle;
-  board.xoff = 0;
-  board.ignored_writes = 0;
 }
 
-/* Not yet exercised: the register map is not decoded, so every write is
- * counted and any later grant check fails with that reason */
+void nmt_model_wait_bound(int cycles) { board.wait_bound = cycles > 0 ? (uint64_t)cycles : 0; }
+
+/* ----------------------------------------------------------------------------
+ * Time base ahead of the model
+ * ----------------------------------------------------------------------------
+ * T(n) = T(n - 1) + I(n - 2), with I taken from the increment writes posted
+ * so far. Used to find decision and effect cycles before running the model.
+ */
+static uint32_t increment_at(uint64_t cycle) {
+  uint32_t value = NMT_INC_RESET;
+
+  for (uint64_t k = 0; k < board.increments.count; k++) {
+    if (board.increments.item[k].cycle > cycle) break;
+    value = board.increments.item[k].value;
+  }
+  return value;
+}
+
+typedef struct {
+  uint64_t cycle;
+  u128     time;
+} timebase_t;
+
+static timebase_t clock_now(void) {
+  timebase_t clock = {model.cycle, model.time};
+
+  return clock;
+}
+
+static void clock_step(timebase_t *clock) {
+  clock->cycle++;
+  if (clock->cycle >= 2) clock->time += increment_at(clock->cycle - 2);
+}
+
+/* First cycle at or after from whose whole ns satisfies the match */
+static int find_cycle(uint64_t from, uint64_t ns, uint64_t mask, uint64_t *out) {
+  timebase_t clock = clock_now();
+  uint64_t limit;
+
+  if (from < clock.cycle) return 0;
+  while (clock.cycle < from) clock_step(&clock);
+  limit = clock.cycle + 20000000;
+  while (clock.cycle < limit) {
+    uint64_t whole = (uint64_t)(clock.time >> TIME_FRAC);
+
+    if ((whole & mask) == ns) {
+      *out = clock.cycle;
+      return 1;
+    }
+    if ((whole & mask) > ns && mask == UINT64_MAX) return 0;
+    clock_step(&clock);
+  }
+  return 0;
+}
+
+/* ----------------------------------------------------------------------------
+ * Register writes
+ * ----------------------------------------------------------------------------
+ */
+static void post_enables(uint64_t cycle) {
+  uint32_t mask = 0;
+
+  for (uint32_t k = 0; k < NMT_CLASSES; k++) mask |= (board.class_ctrl[k] & 1) << k;
+  nmt_model_set_enable(cycle, board.ctrl & 1, mask);
+}
+
+static void post_class(uint64_t cycle, uint32_t k) {
+  uint32_t arg[7] = {k,
+                     board.class_sigma[k],
+                     board.class_ctrl[k] >> 1 & 1,
+                     board.class_rate[k],
+                     board.class_burst[k] & 0xffffff,
+                     board.class_inflight[k] & 0xffffff,
+                     1};
+
+  post(cycle + NMT_N_VIS, STEP_REGISTER, IN_CLASS, arg, 7);
+}
+
 void nmt_model_reg_write(long long cycle, int addr, int data, int strb) {
-  (void)cycle;
-  (void)addr;
-  (void)data;
-  (void)strb;
-  board.ignored_writes++;
+  uint64_t c = model_cycle(cycle);
+  uint32_t a = (uint32_t)addr & 0xffcu;
+  uint32_t d = (uint32_t)data;
+  uint32_t s = (uint32_t)strb & 0xfu;
+
+  if (!board.open) return;
+  if (a == 0x010) {
+    board.ctrl = merge_bytes(board.ctrl, d, s) & 1;
+    post_enables(c);
+  } else if (a == 0x020) {
+    board.time_inc = merge_bytes(board.time_inc, d, s);
+    QUEUE_PUSH(board.increments, ((increment_t){c, board.time_inc}));
+    if (nmt_model_set_increment(c, board.time_inc) != NMT_MODEL_OK)
+      board_fail("increment write of cycle %llu reached the model too late or out of range",
+                 (unsigned long long)c);
+  } else if (a == 0x030) {
+    uint32_t arg[1] = {merge_bytes(0, d, s) & 0x7f};
+
+    post(c, STEP_REGISTER, IN_CLEAR, arg, 1);
+  } else if (a >= 0x040 && a <= 0x054) {
+    uint32_t k = (a - 0x040) / 4;
+
+    board.arg[k] = merge_bytes(board.arg[k], d, s);
+  } else if (a == 0x058) {
+    doorbell_t bell;
+
+    if (!(s & 1)) return;
+    bell.accepted = c;
+    bell.seq = board.next_seq;
+    bell.opcode = d & 0xf;
+    memcpy(bell.word, board.arg, sizeof(bell.word));
+    board.next_seq = (board.next_seq + 1) & 0xff;
+    QUEUE_PUSH(board.doorbells, bell);
+  } else if (a >= 0x100 && a < 0x200) {
+    uint32_t k = (a - 0x100) >> 5;
+
+    switch (a & 0x1c) {
+      case 0x00:
+        board.class_ctrl[k] = merge_bytes(board.class_ctrl[k], d, s) & 3;
+        post_enables(c);
+        break;
+      case 0x04:
+        board.class_rate[k] = merge_bytes(board.class_rate[k], d, s);
+        break;
+      case 0x08:
+        board.class_burst[k] = merge_bytes(board.class_burst[k], d, s) & 0xffffff;
+        break;
+      case 0x0c:
+        board.class_inflight[k] = merge_bytes(board.class_inflight[k], d, s) & 0xffffff;
+        break;
+      case 0x14:
+        board.class_sigma[k] = merge_bytes(board.class_sigma[k], d, s);
+        break;
+      default:
+        return;
+    }
+    post_class(c, k);
+  }
 }
 
 void nmt_model_event(long long cycle, int flow, int len, int flags) {
-  nmt_model_post_event(model_cycle(cycle), (uint32_t)flow, (uint32_t)len, (uint32_t)flags);
+  if (!board.open) return;
+  if (nmt_model_post_event(model_cycle(cycle), (uint32_t)flow, (uint32_t)len, (uint32_t)flags) <
+      0)
+    board_fail("event of edge %lld reached the model after a cycle it already ran", cycle);
 }
 
 void nmt_model_completion(long long cycle, int cls, int bytes) {
-  nmt_model_post_completion(model_cycle(cycle), (uint32_t)cls, (uint32_t)bytes);
+  if (!board.open) return;
+  if (nmt_model_post_completion(model_cycle(cycle), (uint32_t)cls, (uint32_t)bytes) < 0)
+    board_fail("completion of edge %lld reached the model after a cycle it already ran", cycle);
 }
 
 /* A pause change driven in cycle c is seen from c + N_XOFF */
 void nmt_model_xoff(long long cycle, int xoff) {
   uint32_t changed = (uint32_t)xoff ^ board.xoff;
 
+  if (!board.open) return;
   for (uint32_t k = 0; k < NMT_CLASSES; k++)
     if (changed >> k & 1)
-      nmt_model_post_pause(model_cycle(cycle) + NMT_N_XOFF, k, (uint32_t)xoff >> k & 1);
+      if (nmt_model_post_pause(model_cycle(cycle) + NMT_N_XOFF, k, (uint32_t)xoff >> k & 1) !=
+          NMT_MODEL_OK)
+        board_fail("pause change of edge %lld reached the model too late", cycle);
   board.xoff = (uint32_t)xoff & 0xff;
 }
 
-/* The decision cycle is the cycle whose whole ns is the grant time */
-int nmt_model_grant(long long cycle, int flow, int cls, int len, long long time_ns) {
+/* ----------------------------------------------------------------------------
+ * Command results
+ * ----------------------------------------------------------------------------
+ * The arguments go to the model in the order of the command table of the
+ * specification, section 5.2, from the argument words of section 4.5.1.
+ */
+static void command_arguments(const doorbell_t *bell, uint32_t *a) {
+  uint32_t flow = bell->word[0] & 0xffff;
+  uint32_t tenant = bell->word[0] >> 16 & 0x3ff;
+  uint32_t cls = bell->word[0] >> 28 & 0xf;
+  uint32_t inv_weight = bell->word[1];
+  uint32_t sigma = bell->word[2];
+  uint32_t rate = bell->word[3];
+  uint32_t inv_rate = bell->word[4];
+  uint32_t burst = bell->word[5] & 0xffffff;
+
+  memset(a, 0, 7 * sizeof(uint32_t));
+  switch (bell->opcode) {
+    case NMT_CMD_CFG_TENANT:
+      a[0] = tenant;
+      a[1] = cls;
+      a[2] = inv_weight;
+      a[3] = sigma;
+      a[4] = rate;
+      a[5] = inv_rate;
+      a[6] = burst;
+      break;
+    case NMT_CMD_ADD_FLOW:
+      a[0] = flow;
+      a[1] = tenant;
+      a[2] = inv_weight;
+      a[3] = inv_rate;
+      break;
+    case NMT_CMD_REMOVE_FLOW:
+      a[0] = flow;
+      break;
+    case NMT_CMD_MOVE_FLOW:
+      a[0] = flow;
+      a[1] = tenant;
+      break;
+    case NMT_CMD_SET_FLOW_WEIGHT:
+      a[0] = flow;
+      a[1] = inv_weight;
+      break;
+    case NMT_CMD_SET_FLOW_RATE:
+      a[0] = flow;
+      a[1] = inv_rate;
+      break;
+    case NMT_CMD_SET_TENANT_WEIGHT:
+      a[0] = tenant;
+      a[1] = inv_weight;
+      break;
+    case NMT_CMD_SET_TENANT_RATE:
+      a[0] = tenant;
+      a[1] = rate;
+      a[2] = inv_rate;
+      a[3] = burst;
+      break;
+    case NMT_CMD_FLUSH_TENANT:
+      a[0] = tenant;
+      break;
+    default:
+      break;
+  }
+}
+
+/* Returns NMT_MODEL_OK, or NMT_MODEL_MISMATCH when the result cannot belong
+ * to the oldest command without a result. The status is compared once the
+ * model has run the effect cycle. */
+int nmt_model_cmd_result(long long cycle, int result, int time_lo) {
+  uint32_t   word = (uint32_t)result;
+  uint32_t   opcode = word & 0xf;
+  uint32_t   status = word >> 4 & 0xf;
+  uint32_t   seq = word >> 8 & 0xff;
+  uint64_t   from;
+  uint64_t   effect;
+  uint32_t   a[7];
+  doorbell_t bell;
+  long long  ticket;
+  uint64_t   before = board.failures;
+
+  (void)cycle;
+  if (!board.open) return NMT_MODEL_ABSENT;
+  if (!QUEUE_LEFT(board.doorbells)) {
+    board_fail("command result 0x%08x with no doorbell waiting for it", word);
+    return NMT_MODEL_MISMATCH;
+  }
+  bell = board.doorbells.item[board.doorbells.head++];
+  if (bell.seq != seq || bell.opcode != opcode) {
+    board_fail("command result 0x%08x, expected sequence %u and opcode %u", word, bell.seq,
+               bell.opcode);
+    return NMT_MODEL_MISMATCH;
+  }
+
+  from = bell.accepted + NMT_N_VIS;
+  if (board.have_effect && board.last_effect + 1 > from) from = board.last_effect + 1;
+  if (!find_cycle(from, (uint32_t)time_lo, 0xffffffffu, &effect)) {
+    board_fail("command %u accepted in cycle %llu: no effect cycle from %llu has result time %u",
+               seq, (unsigned long long)bell.accepted, (unsigned long long)from,
+               (uint32_t)time_lo);
+    return NMT_MODEL_MISMATCH;
+  }
+  board.last_effect = effect;
+  board.have_effect = 1;
+
+  command_arguments(&bell, a);
+  ticket = nmt_model_post_command(effect, opcode, a[0], a[1], a[2], a[3], a[4], a[5], a[6]);
+  if (ticket < 0) {
+    board_fail("command %u with effect cycle %llu reached the model after it ran that cycle", seq,
+               (unsigned long long)effect);
+    return NMT_MODEL_MISMATCH;
+  }
+  QUEUE_PUSH(board.posted, ((posted_t){ticket, effect, seq, opcode, status}));
+  return board.failures == before ? NMT_MODEL_OK : NMT_MODEL_MISMATCH;
+}
+
+static void compare_commands(void) {
+  while (QUEUE_LEFT(board.posted)) {
+    posted_t *p = &board.posted.item[board.posted.head];
+    int       want = nmt_model_result(p->ticket);
+
+    if (want == NMT_MODEL_PENDING) break;
+    board.posted.head++;
+    board.commands_checked++;
+    if (want != (int)p->status)
+      board_fail("command %u (opcode %u) at effect cycle %llu: status %u, model gives %d", p->seq,
+                 p->opcode, (unsigned long long)p->effect, p->status, want);
+  }
+}
+
+/* ----------------------------------------------------------------------------
+ * Grants
+ * ----------------------------------------------------------------------------
+ */
+static int command_could_precede(uint64_t decision) {
+  return QUEUE_LEFT(board.doorbells) &&
+         board.doorbells.item[board.doorbells.head].accepted + NMT_N_VIS <= decision;
+}
+
+static void check_grant(const held_t *g, uint64_t decision) {
   uint32_t           want_flow = 0;
   uint32_t           want_class = 0;
   uint32_t           want_len = 0;
   unsigned long long want_time = 0;
-  int                rc;
+  int                rc = nmt_model_decide(decision, &want_flow, &want_class, &want_len, &want_time);
+
+  board.grants_checked++;
+  board.last_decision = decision;
+  board.have_decision = 1;
+  if (rc == NMT_MODEL_NONE) {
+    board_fail("grant %llu (flow %u, class %u, length %u, decision cycle %llu): no class may "
+               "take part in that decision",
+               (unsigned long long)board.grants_checked, g->flow, g->cls, g->len,
+               (unsigned long long)decision);
+    return;
+  }
+  if (rc != NMT_MODEL_OK) {
+    board_fail("grant %llu: model cannot decide cycle %llu (%d)",
+               (unsigned long long)board.grants_checked, (unsigned long long)decision, rc);
+    return;
+  }
+  if (want_flow != g->flow || want_class != g->cls || want_len != g->len) {
+    board_fail("grant %llu (flow %u, class %u, length %u, decision cycle %llu): the model "
+               "grants flow %u, class %u, length %u",
+               (unsigned long long)board.grants_checked, g->flow, g->cls, g->len,
+               (unsigned long long)decision, want_flow, want_class, want_len);
+    return;
+  }
+
+  /* A decision held back while the grant FIFO was never full. No bound is
+   * specified, so this is counted and reported, not failed. */
+  if (model.last_wait) {
+    uint64_t since = decision - model.last_wait;
+    uint64_t hold = model_cycle(g->hold_edge);
+
+    if (g->hold_edge < 0 || hold + BOARD_WAIT_MARGIN < since) {
+      if (model.last_wait > board.worst_wait) board.worst_wait = model.last_wait;
+      if (board.wait_bound && model.last_wait > board.wait_bound) board.held_decisions++;
+    }
+  }
+}
+
+static void drain(int final) {
+  while (QUEUE_LEFT(board.held)) {
+    held_t  *g = &board.held.item[board.held.head];
+    uint64_t from = model.cycle + (model.step == STEP_DECISION ? 1 : 0);
+    uint64_t decision;
+
+    if (board.have_decision && board.last_decision + 1 > from) from = board.last_decision + 1;
+    if (!find_cycle(from, g->time_ns, UINT64_MAX, &decision)) {
+      board_fail("grant of flow %u: no cycle from %llu has grant time %llu ns", g->flow,
+                 (unsigned long long)from, g->time_ns);
+      board.held.head++;
+      continue;
+    }
+    if (command_could_precede(decision)) {
+      if (!final) break;
+      board_fail("grant of flow %u at cycle %llu checked before the result of a command "
+                 "accepted in cycle %llu",
+                 g->flow, (unsigned long long)decision,
+                 (unsigned long long)board.doorbells.item[board.doorbells.head].accepted);
+    }
+    board.held.head++;
+    check_grant(g, decision);
+    compare_commands();
+  }
+  compare_commands();
+  if (model.fluid_failures > board.fluid_reported) {
+    fluid_violation_t v;
+
+    board.fluid_reported = model.fluid_failures;
+    if (fluid_first_violation(board.fluid, &v) == 1)
+      board_fail("fluid share: %llu grants past the bound, the first flow %u of tenant %u, %s "
+                 "by %.1f bytes at grant %llu",
+                 (unsigned long long)fluid_violation_count(board.fluid), v.flow, v.tenant,
+                 v.ahead ? "ahead" : "behind", v.lag, (unsigned long long)v.grant);
+    else
+      board_fail("fluid-share checker rejected a call (%llu so far)",
+                 (unsigned long long)model.fluid_failures);
+  }
+}
+
+/* Returns the number of failures found by this call, zero when every grant
+ * checked so far agrees with the model. nmt_model_message gives the last. */
+int nmt_model_grant(long long cycle, int flow, int cls, int len, long long time_ns) {
+  return nmt_model_grant_held(cycle, flow, cls, len, time_ns, -1);
+}
+
+int nmt_model_grant_held(long long cycle, int flow, int cls, int len, long long time_ns,
+                         long long hold_edge) {
+  uint64_t before = board.failures;
+  held_t   g = {(uint32_t)flow, (uint32_t)cls, (uint32_t)len, (unsigned long long)time_ns,
+                hold_edge};
 
   (void)cycle;
   if (!board.open) {
     snprintf(board.message, sizeof(board.message), "model not open");
     return NMT_MODEL_ABSENT;
   }
-  if (board.ignored_writes) {
-    snprintf(board.message, sizeof(board.message),
-             "%llu register writes not modelled, the register map is not decoded yet",
-             board.ignored_writes);
-    return NMT_MODEL_ABSENT;
-  }
+  QUEUE_PUSH(board.held, g);
+  drain(0);
+  return (int)(board.failures - before);
+}
 
-  while (model.step == STEP_DECISION || now_ns() < (unsigned long long)time_ns)
-    run_until(model.cycle + 1, STEP_BEGIN);
-  if (now_ns() != (unsigned long long)time_ns) {
-    snprintf(board.message, sizeof(board.message), "no cycle ahead has time %lld ns", time_ns);
-    return NMT_MODEL_MISMATCH;
-  }
+int nmt_model_check(void) {
+  uint64_t before = board.failures;
 
-  rc = nmt_model_decide(model.cycle, &want_flow, &want_class, &want_len, &want_time);
-  if (rc == NMT_MODEL_NONE) {
-    snprintf(board.message, sizeof(board.message),
-             "no class may take part in the decision of cycle %llu",
-             (unsigned long long)model.cycle);
-    return NMT_MODEL_MISMATCH;
-  }
-  if (want_flow != (uint32_t)flow || want_class != (uint32_t)cls || want_len != (uint32_t)len) {
-    snprintf(board.message, sizeof(board.message),
-             "decision of cycle %llu grants flow %u, class %u, length %u",
-             (unsigned long long)model.cycle, want_flow, want_class, want_len);
-    return NMT_MODEL_MISMATCH;
-  }
-  snprintf(board.message, sizeof(board.message), "ok");
-  return NMT_MODEL_OK;
+  if (!board.open) return NMT_MODEL_ABSENT;
+  drain(0);
+  return (int)(board.failures - before);
+}
+
+/* Checks every grant still held, runs the model to the cycle before the
+ * given edge and fails when it still has a decision to make or backlog left */
+int nmt_model_final(long long cycle) {
+  uint64_t before = board.failures;
+  uint64_t last = model_cycle(cycle);
+  uint32_t flows[6] = {0};
+  uint32_t tenants[6] = {0};
+
+  if (!board.open) return NMT_MODEL_ABSENT;
+  if (QUEUE_LEFT(board.doorbells))
+    board_fail("%llu commands never posted a result",
+               (unsigned long long)QUEUE_LEFT(board.doorbells));
+  drain(1);
+  if (last > model.cycle + 1) nmt_model_run(last - 1);
+
+  if (model.possible_since != UINT64_MAX)
+    board_fail("the model has a decision to make from cycle %llu that never came",
+               (unsigned long long)model.possible_since);
+  for (uint32_t k = 0; k < model.flows; k++)
+    if (model.flow[k].state < 6) flows[model.flow[k].state]++;
+  for (uint32_t k = 0; k < model.tenants; k++)
+    if (model.tenant[k].state < 6) tenants[model.tenant[k].state]++;
+  if (flows[NMT_FLOW_LISTED] || flows[NMT_FLOW_HEAD] || flows[NMT_FLOW_IN_SERVICE] ||
+      flows[NMT_FLOW_WAITING] || tenants[NMT_TENANT_LISTED] || tenants[NMT_TENANT_REFILLING] ||
+      tenants[NMT_TENANT_DEFERRED] || tenants[NMT_TENANT_WAITING])
+    board_fail("backlog left in the model at cycle %llu: flows listed %u, head %u, in service "
+               "%u, waiting %u; tenants listed %u, refilling %u, deferred %u, waiting %u",
+               (unsigned long long)model.cycle, flows[NMT_FLOW_LISTED], flows[NMT_FLOW_HEAD],
+               flows[NMT_FLOW_IN_SERVICE], flows[NMT_FLOW_WAITING], tenants[NMT_TENANT_LISTED],
+               tenants[NMT_TENANT_REFILLING], tenants[NMT_TENANT_DEFERRED],
+               tenants[NMT_TENANT_WAITING]);
+  if (QUEUE_LEFT(board.posted))
+    board_fail("%llu command results not compared", (unsigned long long)QUEUE_LEFT(board.posted));
+  printf("model: %llu grants and %llu commands checked, longest wait for a decision with the "
+         "grant channel ready %llu cycles, %llu decisions past the %llu-cycle bound\n",
+         (unsigned long long)board.grants_checked, (unsigned long long)board.commands_checked,
+         (unsigned long long)board.worst_wait, (unsigned long long)board.held_decisions,
+         (unsigned long long)board.wait_bound);
+  fflush(stdout);
+  return (int)(board.failures - before);
+}
+
+long long nmt_model_grants_checked(void) { return (long long)board.grants_checked; }
+long long nmt_model_commands_checked(void) { return (long long)board.commands_checked; }
+int nmt_model_error_bits(void) { return (int)model.errors; }
+int nmt_model_dropped(void) { return (int)model.dropped; }
+long long nmt_model_fluid_grants(void) {
+  return board.fluid ? (long long)fluid_grant_count(board.fluid) : 0;
+}
+
+void nmt_model_fluid_report(int worst_count) {
+  if (board.fluid) fluid_report(board.fluid, stdout, (uint32_t)worst_count);
 }
 
 const char *nmt_model_message(void) { return board.message; }

@@ -17,6 +17,7 @@ extern "C" {
  */
 #define NMT_N_VIS        24
 #define NMT_N_REL        12
+#define NMT_N_REF        64
 #define NMT_N_XOFF       3
 #define NMT_D_V          16
 #define NMT_CLASSES      8
@@ -82,6 +83,8 @@ enum nmt_tenant_state {
   NMT_TENANT_UNCONFIGURED = 0,
   NMT_TENANT_INACTIVE,
   NMT_TENANT_LISTED,
+  NMT_TENANT_REFILLING,
+  NMT_TENANT_DEFERRED,
   NMT_TENANT_WAITING
 };
 
@@ -163,23 +166,54 @@ uint32_t nmt_model_inflight(uint32_t class_id);
  * ----------------------------------------------------------------------------
  * These match the imports of the top-level scoreboard. Cycles are edge counts
  * of the testbench clock, and nmt_model_reset gives the count of cycle 0.
- * Events and completions carry their acceptance cycle, and a pause change
- * the cycle in which it is driven, seen from N_XOFF cycles later.
- * nmt_model_grant finds the decision cycle from the grant time, runs the
- * model to it and returns NMT_MODEL_OK when the model grants the same flow,
- * class and length, NMT_MODEL_MISMATCH otherwise, and NMT_MODEL_ABSENT when
- * it cannot check. nmt_model_message says why.
+ * Events and completions carry their acceptance cycle, a register write the
+ * cycle in which it takes effect (the rise of its write response), and a
+ * pause change the cycle in which it is driven, seen from N_XOFF cycles
+ * later. Register writes are decoded: CTRL, TIME_INC, ERR_STATUS clears, the
+ * class registers and the command arguments reach the model, and a doorbell
+ * queues a command that waits for its result.
+ *
+ * nmt_model_cmd_result takes each CMD_RESULT word with its CMD_RESULT_TIME,
+ * recovers the effect cycle E and posts the command there. A grant is held
+ * until no command without a result could take effect before its decision,
+ * then its decision cycle is found from its grant time, the model runs to it
+ * and its flow, class and length are compared. The grant calls return the
+ * number of failures found by that call (zero when all agree), and
+ * nmt_model_message gives the last one. hold_edge is the last edge at which
+ * a grant was offered and not taken, or -1, and lets the board tell a
+ * decision held back by a full grant FIFO from one held back for no reason.
+ * No bound is specified for the latter, so the longest such wait and the
+ * decisions past nmt_model_wait_bound are reported by nmt_model_final and
+ * never fail.
+ *
+ * nmt_model_final checks what is still held, runs the model to the cycle
+ * before the given edge and fails when the model still has a decision to
+ * make or backlog left, so that a predicted grant that never came fails.
+ * Every grant is also fed to a fluid-share checker per tenant, and a
+ * violation is a failure.
  */
 #define NMT_MODEL_MISMATCH 1
 #define NMT_MODEL_ABSENT   -1
 
 int nmt_model_open(const char *seed_name, int flows, int tenants);
 void nmt_model_reset(long long cycle);
+void nmt_model_wait_bound(int cycles);
 void nmt_model_reg_write(long long cycle, int addr, int data, int strb);
 void nmt_model_event(long long cycle, int flow, int len, int flags);
 void nmt_model_completion(long long cycle, int cls, int bytes);
 void nmt_model_xoff(long long cycle, int xoff);
+int nmt_model_cmd_result(long long cycle, int result, int time_lo);
 int nmt_model_grant(long long cycle, int flow, int cls, int len, long long time_ns);
+int nmt_model_grant_held(long long cycle, int flow, int cls, int len, long long time_ns,
+                         long long hold_edge);
+int nmt_model_check(void);
+int nmt_model_final(long long cycle);
+long long nmt_model_grants_checked(void);
+long long nmt_model_commands_checked(void);
+int nmt_model_error_bits(void);
+int nmt_model_dropped(void);
+long long nmt_model_fluid_grants(void);
+void nmt_model_fluid_report(int worst_count);
 const char *nmt_model_message(void);
 
 /* ----------------------------------------------------------------------------

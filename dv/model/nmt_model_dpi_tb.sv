@@ -128,6 +128,28 @@ module nmt_model_dpi_tb;
     input int     len,
     input longint time_ns
   );
+  import "DPI-C" function int nmt_model_grant_held(
+    input longint cycle,
+    input int     flow,
+    input int     cls,
+    input int     len,
+    input longint time_ns,
+    input longint hold_edge
+  );
+  import "DPI-C" function int nmt_model_cmd_result(
+    input longint cycle,
+    input int     result,
+    input int     time_lo
+  );
+  import "DPI-C" function int nmt_model_check();
+  import "DPI-C" function int nmt_model_final(input longint cycle);
+  import "DPI-C" function void nmt_model_wait_bound(input int cycles);
+  import "DPI-C" function longint nmt_model_grants_checked();
+  import "DPI-C" function longint nmt_model_commands_checked();
+  import "DPI-C" function int nmt_model_error_bits();
+  import "DPI-C" function int nmt_model_dropped();
+  import "DPI-C" function longint nmt_model_fluid_grants();
+  import "DPI-C" function void nmt_model_fluid_report(input int worst_count);
   import "DPI-C" function string nmt_model_message();
   import "DPI-C" function longint nmt_model_set_class(
     input longint unsigned cycle,
@@ -217,30 +239,54 @@ module nmt_model_dpi_tb;
     expect_long("bucket violations", nmt_bucket_violations(), 1);
     expect_int("bucket final", nmt_bucket_final(), -2);
 
-    // Model: one flow, granted at cycle 200 (edge 1,200), 468 ns
+    // Model, direct calls: one flow, granted at cycle 200. The tenant defers
+    // and is listed again 64 cycles after its post-grant event is seen.
     expect_int("model open", nmt_model_open("dpi", 64, 8), 0);
     nmt_model_reset(1000);
+    nmt_model_reg_write(1005, 'h010, 1, 'hf);
     ticket = nmt_model_set_class(1, 0, SigmaOne, 0, 0, 0, InflightMax);
     ticket = nmt_model_post_command(30, 1, 0, 0, InvOne, SigmaOne, 0, 0, 0);
     expect_int("model run", nmt_model_run(30), 0);
     expect_int("model configure", nmt_model_result(ticket), 0);
     ticket = nmt_model_post_command(31, 2, 0, 0, InvOne, 0, 0, 0, 0);
     nmt_model_event(1100, 0, 1000, 0);
-    expect_int("model grant", nmt_model_grant(1205, 0, 0, 1000, 468), 0);
+    expect_int("model decide", nmt_model_decide(200, flow, class_id, len, time_ns), 0);
+    expect_int("model flow", int'(flow), 0);
+    expect_int("model length", int'(len), 1000);
+    expect_long("model time", time_ns, 468);
     nmt_model_event(1201, 0, 1000, 1);
     nmt_model_completion(1210, 0, 1000);
-    nmt_model_xoff(1220, 1);
-    expect_int("model decide", nmt_model_decide(240, flow, class_id, len, time_ns), 1);
-    nmt_model_xoff(1241, 0);
-    expect_int("model decide", nmt_model_decide(250, flow, class_id, len, time_ns), 0);
-    expect_int("model flow", int'(flow), 0);
+    nmt_model_xoff(1280, 1);
+    expect_int("model decide", nmt_model_decide(289, flow, class_id, len, time_ns), 1);
+    nmt_model_xoff(1290, 0);
+    expect_int("model decide", nmt_model_decide(293, flow, class_id, len, time_ns), 0);
     expect_int("model class", int'(class_id), 0);
-    expect_int("model length", int'(len), 1000);
-    expect_long("model time", time_ns, 585);
-    expect_int("model mismatch", nmt_model_grant(1300, 1, 0, 1000, 700), 1);
+
+    // Model, scoreboard calls: a grant held for a command result, then a
+    // wrong flow and a result that belongs to no doorbell
+    nmt_model_reset(1000);
+    nmt_model_wait_bound(0);
+    nmt_model_reg_write(1005, 'h010, 1, 'hf);
+    nmt_model_reg_write(1006, 'h040, 0, 'hf);
+    nmt_model_reg_write(1007, 'h044, int'(InvOne), 'hf);
+    nmt_model_reg_write(1008, 'h048, int'(SigmaOne), 'hf);
+    nmt_model_reg_write(1009, 'h058, 1, 'hf);
+    nmt_model_reg_write(1010, 'h058, 2, 'hf);
+    nmt_model_event(1100, 0, 1000, 0);
+    expect_int("held grant", nmt_model_grant_held(1205, 1, 0, 1000, 468, -1), 0);
+    expect_long("held grant", nmt_model_grants_checked(), 0);
+    expect_int("result", nmt_model_cmd_result(1040, 32'h8001_0001, 75), 0);
+    expect_int("result", nmt_model_cmd_result(1041, 32'h8001_0102, 77), 0);
+    expect_int("mismatch", nmt_model_check(), 1);
     $display("model message: %s", nmt_model_message());
-    nmt_model_reg_write(1400, 0, 1, 15);
-    expect_int("model write", nmt_model_grant(1500, 0, 0, 1000, 1000), -1);
+    expect_long("checked", nmt_model_grants_checked(), 1);
+    expect_long("commands", nmt_model_commands_checked(), 2);
+    expect_int("stray result", nmt_model_cmd_result(1300, 32'h8001_0500, 0), 1);
+    expect_int("final", nmt_model_final(1400), 1);
+    expect_int("errors", nmt_model_error_bits(), 0);
+    expect_int("dropped", nmt_model_dropped(), 0);
+    expect_long("fluid grants", nmt_model_fluid_grants(), 1);
+    nmt_model_fluid_report(1);
 
     if (failures != 0) $fatal(1, "test-model-dpi: FAIL (%0d)", failures);
     $display("test-model-dpi: PASS");

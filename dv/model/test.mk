@@ -6,8 +6,8 @@ MODEL_BUILD  := $(BUILD)/model
 MODEL_CC     ?= gcc
 MODEL_CFLAGS := -O2 -std=gnu11 -Wall -Wextra -Werror
 
-TESTS += test-model-fluid test-model-bucket test-model-ref test-model-dpi
-.PHONY: test-model-fluid test-model-bucket test-model-ref test-model-dpi
+TESTS += test-model-fluid test-model-bucket test-model-ref test-model-random test-model-dpi
+.PHONY: test-model-fluid test-model-bucket test-model-ref test-model-random test-model-dpi
 
 $(MODEL_BUILD)/test_fluid: $(MODEL_DIR)/test_fluid.c $(MODEL_DIR)/fluid_check.c $(MODEL_DIR)/fluid_check.h
 	@mkdir -p $(@D)
@@ -17,9 +17,19 @@ $(MODEL_BUILD)/test_bucket: $(MODEL_DIR)/test_bucket.c $(MODEL_DIR)/bucket_check
 	@mkdir -p $(@D)
 	$(MODEL_CC) $(MODEL_CFLAGS) -o $@ $(filter %.c,$^) -lm
 
-$(MODEL_BUILD)/test_model: $(MODEL_DIR)/test_model.c $(MODEL_DIR)/nmt_model.c $(MODEL_DIR)/nmt_model.h
+$(MODEL_BUILD)/test_model: $(MODEL_DIR)/test_model.c $(MODEL_DIR)/nmt_model.c $(MODEL_DIR)/nmt_model.h \
+                           $(MODEL_DIR)/fluid_check.c $(MODEL_DIR)/fluid_check.h
 	@mkdir -p $(@D)
-	$(MODEL_CC) $(MODEL_CFLAGS) -o $@ $(filter %.c,$^)
+	$(MODEL_CC) $(MODEL_CFLAGS) -o $@ $(filter %.c,$^) -lm
+
+$(MODEL_BUILD)/test_model_random: $(MODEL_DIR)/test_model_random.c $(MODEL_DIR)/nmt_model.c \
+                                  $(MODEL_DIR)/nmt_model.h $(MODEL_DIR)/fluid_check.c \
+                                  $(MODEL_DIR)/fluid_check.h
+	@mkdir -p $(@D)
+	$(MODEL_CC) $(MODEL_CFLAGS) -o $@ $(filter %.c,$^) -lm
+
+test-model-random: $(MODEL_BUILD)/test_model_random
+	$<
 
 test-model-fluid: $(MODEL_BUILD)/test_fluid
 	$<

@@ -106,15 +106,14 @@ static void expect_none(const char *name, uint64_t cycle) {
          (unsigned long long)cycle, rc, rc == NMT_MODEL_OK ? flow : 0);
 }
 
-/* Decisions every 40 cycles from cycle 200. After each grant the queue
+/* Decisions every 100 cycles from cycle first. After each grant the queue
  * manager answers in the next cycle with another frame of the flow's length
  * (frame[flow], or 1,000 bytes without a table), or with EMPTY for the flow
  * named by empty_flow. */
-static void closed_loop(const char *name, const uint32_t *order, uint32_t count,
-                        const uint32_t *frame, uint32_t empty_flow, uint64_t extra_cycle,
-                        uint32_t extra_flow) {
+static void closed_loop(const char *name, uint64_t first, const uint32_t *order, uint32_t count,
+                        const uint32_t *frame, uint32_t empty_flow) {
   for (uint32_t k = 0; k < count; k++) {
-    uint64_t cycle = 200 + 40 * (uint64_t)k;
+    uint64_t cycle = first + 100 * (uint64_t)k;
     uint32_t flow = 0;
     uint32_t cls = 0;
     uint32_t len = 0;
@@ -127,10 +126,18 @@ static void closed_loop(const char *name, const uint32_t *order, uint32_t count,
            rc, order[k], want_len);
     if (rc != NMT_MODEL_OK) return;
     nmt_model_post_event(cycle + 1, flow, frame ? frame[flow] : FRAME,
-                    NMT_EVT_POST_GRANT | (flow == empty_flow ? NMT_EVT_EMPTY : 0));
-    if (extra_cycle > cycle && extra_cycle < cycle + 40)
-      nmt_model_post_event(extra_cycle, extra_flow, FRAME, 0);
+                         NMT_EVT_POST_GRANT | (flow == empty_flow ? NMT_EVT_EMPTY : 0));
   }
+}
+
+static void expect_states(const char *name, uint64_t cycle, uint32_t tenant, int tenant_state,
+                          uint32_t flow, int flow_state) {
+  nmt_model_run(cycle);
+  EXPECT(nmt_model_tenant_state(tenant) == tenant_state &&
+             nmt_model_flow_state(flow) == flow_state,
+         "%s: at %llu tenant %u is in state %d and flow %u in state %d, expected %d and %d", name,
+         (unsigned long long)cycle, tenant, nmt_model_tenant_state(tenant), flow,
+         nmt_model_flow_state(flow), tenant_state, flow_state);
 }
 
 static void setup(void) {
@@ -139,15 +146,25 @@ static void setup(void) {
 }
 
 /* ----------------------------------------------------------------------------
- * Flow level
+ * Refill and deferral
  * ----------------------------------------------------------------------------
  */
-static void two_flows_one_to_two(void) {
-  /* A (w = 1) and B (w = 2), both always backlogged with 1,000-byte frames.
-   * The next head is chosen at the grant, while the granted flow is in
-   * service and so not listed, so with two flows the tenant alternates
-   * whatever the weights: A B A B A B. */
-  static const uint32_t order[] = {0, 1, 0, 1, 0, 1};
+static void refill_and_deferral(void) {
+  /* A (w = 1) and B (w = 2), 1,000-byte frames, sigma_t 1/3, so V_t gains
+   * 333.33 a grant. Both backlogs are seen at 124 and 125: A is the head
+   * (S 0, F 1000), B listed (0, 500).
+   *   200  A   V 333    b = B, F_A 1000 after V': refill, B head, out 264
+   *   300  B   V 666    m = 1000 (A), F_B 500: h alone eligible, deferred
+   *                     B back at 325 (500, 1000): refill picks B, out 389
+   *   400  B   V 999.9  V' 1000, b = A (1000, 2000), F_B 1000 and
+   *                     1032 < 2000: deferred by rank. B back at 425 with
+   *                     (1000, 1500): refill clamps V to 1000, picks B
+   *   500  B   V 1333   F_B 1500 after V': refill, A head
+   *   600  A   V 1666   B (1500, 2000) head
+   *   700  B   V 2000-  deferred by rank, B (2000, 2500) wins at 725
+   *   800  B   V 2333   A head
+   *   900  A   ...      then B, B, A as from 700 */
+  static const uint32_t order[] = {0, 1, 1, 1, 0, 1, 1, 0, 1, 1};
 
   setup();
   configure(30, 0, 0, INV_ONE, SIGMA_THIRD);
@@ -155,71 +172,81 @@ static void two_flows_one_to_two(void) {
   add_flow(32, 1, 0, INV_HALF, 0);
   event(100, 0, FRAME, 0);
   event(101, 1, FRAME, 0);
-  closed_loop("weights 1:2", order, 6, NULL, UINT32_MAX, 0, 0);
+
+  /* Outcome of a refill at d + 64 */
+  expect_grant("refill", 200, 0, 0, FRAME);
+  nmt_model_post_event(201, 0, FRAME, NMT_EVT_POST_GRANT);
+  expect_states("refill", 200, 0, NMT_TENANT_REFILLING, 1, NMT_FLOW_HEAD);
+  expect_states("refill", 263, 0, NMT_TENANT_REFILLING, 1, NMT_FLOW_HEAD);
+  expect_states("refill", 264, 0, NMT_TENANT_LISTED, 1, NMT_FLOW_HEAD);
+
+  /* Deferral with h alone eligible, refill at the post-grant event */
+  expect_grant("deferral", 300, 1, 0, FRAME);
+  nmt_model_post_event(301, 1, FRAME, NMT_EVT_POST_GRANT);
+  expect_states("deferral", 324, 0, NMT_TENANT_DEFERRED, 0, NMT_FLOW_LISTED);
+  expect_states("deferral", 325, 0, NMT_TENANT_REFILLING, 1, NMT_FLOW_HEAD);
+  expect_states("deferral", 388, 0, NMT_TENANT_REFILLING, 1, NMT_FLOW_HEAD);
+  expect_states("deferral", 389, 0, NMT_TENANT_LISTED, 1, NMT_FLOW_HEAD);
+
+  /* Deferral by the rank rule */
+  expect_grant("rank deferral", 400, 1, 0, FRAME);
+  nmt_model_post_event(401, 1, FRAME, NMT_EVT_POST_GRANT);
+  expect_states("rank deferral", 424, 0, NMT_TENANT_DEFERRED, 1, NMT_FLOW_IN_SERVICE);
+  expect_states("rank deferral", 425, 0, NMT_TENANT_REFILLING, 1, NMT_FLOW_HEAD);
+  expect_states("rank deferral", 489, 0, NMT_TENANT_LISTED, 1, NMT_FLOW_HEAD);
+
+  /* Not deferred: the next head is chosen at the grant */
+  expect_grant("no deferral", 500, 1, 0, FRAME);
+  expect_states("no deferral", 500, 0, NMT_TENANT_REFILLING, 0, NMT_FLOW_HEAD);
+  nmt_model_post_event(501, 1, FRAME, NMT_EVT_POST_GRANT);
+  closed_loop("weights 1:2", 600, order + 4, 6, NULL, UINT32_MAX);
 }
 
-static void three_flows_two_one_one(void) {
-  /* A (w = 2) sends 800-byte frames (tag step 400), B and C (w = 1) send
-   * 1,000-byte frames (tag step 1,000). Sigma is 1/4, so V_t gains 200 for
-   * A and 250 for B or C. Worked by hand:
-   *   grant  V_t after  listed (S, F) at the next-head choice      head
-   *   A      200        B (0, 1000) C (0, 1000)                    B, tie
-   *   B      450        C (0, 1000) A (400, 800)                   A
-   *   A      650        C (0, 1000) B (1000, 2000)                 C
-   *   C      900        B (1000, 2000) A (800, 1200)               A
-   *   A      1100       B (1000, 2000) C (1000, 2000)              B, tie
-   *   B      1350       C (1000, 2000) A (1200, 1600)              A
-   *   A      1550       C (1000, 2000) B (2000, 3000)              C
-   *   C      1800       B (2000, 3000) A (1600, 2000)              A
-   * A is eligible at the second choice only because V_t has advanced. */
-  static const uint32_t order[] = {0, 1, 0, 2, 0, 1, 0, 2, 0};
-  static const uint32_t frame[] = {800, FRAME, FRAME};
-
+static void deferral_empty_list(void) {
+  /* One flow: every grant finds the list empty and defers. The post-grant
+   * event accepted at 230 is seen at 254, where the refill starts, and its
+   * outcome lists the tenant at 318. */
   setup();
-  configure(30, 0, 0, INV_ONE, SIGMA_QUARTER);
-  add_flow(31, 0, 0, INV_HALF, 0);
-  add_flow(32, 1, 0, INV_ONE, 0);
-  add_flow(33, 2, 0, INV_ONE, 0);
-  event(100, 0, 800, 0);
-  event(101, 1, FRAME, 0);
-  event(102, 2, FRAME, 0);
-  closed_loop("weights 2:1:1", order, 9, frame, UINT32_MAX, 0, 0);
+  configure(30, 0, 0, INV_ONE, SIGMA_ONE);
+  add_flow(31, 0, 0, INV_ONE, 0);
+  event(100, 0, FRAME, 0);
+  expect_grant("empty list", 200, 0, 0, FRAME);
+  nmt_model_post_event(230, 0, 500, NMT_EVT_POST_GRANT);
+  expect_states("empty list", 253, 0, NMT_TENANT_DEFERRED, 0, NMT_FLOW_IN_SERVICE);
+  expect_states("empty list", 254, 0, NMT_TENANT_REFILLING, 0, NMT_FLOW_HEAD);
+  expect_none("empty list", 317);
+  expect_grant("empty list", 318, 0, 0, 500);
 }
 
-static void eligibility(void) {
-  /* L1, L2, L3 (w = 1) and H (w = 8, w^-1 = 0.125), sigma 1/16. H's first
-   * frame is 4,000 bytes (step 500), its next 1,000 (step 125).
-   *   grant       V_t after  listed (S, F)                          head
-   *   L1          62.5       L2 (0, 1000) L3 (0, 1000) H (0, 500)   H
-   *   H (4,000)   312.5      L2 (0, 1000) L3 (0, 1000) L1 (1000, 2000)  L2
-   * H empties and comes back with S = max(500, 312.5) = 500, F = 625.
-   *   L2          375        L3 (0, 1000) L1 (1000, 2000) H (500, 625)  L3
-   * H has the smallest F but is not eligible (500 > 375).
-   *   L3          437.5      clamp to 500                           H   */
+static void refill_without_head(void) {
+  /* X is granted at 200 and defers. Its EMPTY post-grant event is seen at
+   * 254, so the refill that starts there has no head. Y arrives during it
+   * (seen at 284) and is listed. At 318 the outcome finds no head and Y
+   * listed, so a new refill starts and lists the tenant at 382. */
   setup();
-  configure(30, 0, 0, INV_ONE, SIGMA_ONE / 16);
+  configure(30, 0, 0, INV_ONE, SIGMA_HALF);
   add_flow(31, 0, 0, INV_ONE, 0);
   add_flow(32, 1, 0, INV_ONE, 0);
-  add_flow(33, 2, 0, INV_ONE, 0);
-  add_flow(34, 3, 0, INV_ONE / 8, 0);
   event(100, 0, FRAME, 0);
-  event(101, 1, FRAME, 0);
-  event(102, 2, FRAME, 0);
-  event(103, 3, 4000, 0);
-  expect_grant("eligibility", 200, 0, 0, FRAME);
-  nmt_model_post_event(201, 0, FRAME, NMT_EVT_POST_GRANT);
-  expect_grant("eligibility", 240, 3, 0, 4000);
-  nmt_model_post_event(241, 3, 0, NMT_EVT_POST_GRANT | NMT_EVT_EMPTY);
-  nmt_model_post_event(242, 3, FRAME, 0);
-  expect_grant("eligibility", 280, 1, 0, FRAME);
-  nmt_model_post_event(281, 1, FRAME, NMT_EVT_POST_GRANT);
-  expect_grant("eligibility", 320, 2, 0, FRAME);
-  expect_grant("eligibility", 360, 3, 0, FRAME);
+  expect_grant("no head", 200, 0, 0, FRAME);
+  nmt_model_post_event(230, 0, 0, NMT_EVT_POST_GRANT | NMT_EVT_EMPTY);
+  nmt_model_post_event(260, 1, 700, 0);
+  expect_states("no head", 254, 0, NMT_TENANT_REFILLING, 0, NMT_FLOW_IDLE);
+  expect_states("no head", 317, 0, NMT_TENANT_REFILLING, 1, NMT_FLOW_LISTED);
+  expect_states("no head", 318, 0, NMT_TENANT_REFILLING, 1, NMT_FLOW_HEAD);
+  expect_none("no head", 381);
+  expect_grant("no head", 382, 1, 0, 700);
 }
 
+/* ----------------------------------------------------------------------------
+ * Flow level
+ * ----------------------------------------------------------------------------
+ */
 static void withdrawn_head(void) {
   /* a is the committed head and b, c are listed with equal tags. Removing
-   * a commits b (listed first), and the decision grants b. */
+   * a commits b (listed first), and the decision grants b. c is chosen at
+   * that grant (b's F 1000 is after V_t 250), so the tenant is listed again
+   * at 264. */
   setup();
   configure(30, 0, 0, INV_ONE, SIGMA_QUARTER);
   add_flow(31, 0, 0, INV_ONE, 0);
@@ -241,7 +268,8 @@ static void withdrawn_head(void) {
   EXPECT(nmt_model_flow_state(1) == NMT_FLOW_IN_SERVICE, "pending remove: state");
   event(220, 1, FRAME, NMT_EVT_POST_GRANT);
   EXPECT(nmt_model_flow_state(1) == NMT_FLOW_FREE, "pending remove: not free after the event");
-  expect_grant("withdraw", 260, 2, 0, FRAME);
+  expect_none("withdraw", 263);
+  expect_grant("withdraw", 264, 2, 0, FRAME);
 }
 
 static void move_and_flush(void) {
@@ -264,25 +292,27 @@ static void move_and_flush(void) {
   expect_grant("move", 200, 0, 0, FRAME);
   expect_grant("move", 210, 1, 1, FRAME);
 
-  /* Flush tenant 0 with a in service and c its head: a's removal is
-   * pending until its post-grant event at 254, c is free at once and tenant
-   * 0 has nothing left to grant */
-  event(220, 2, FRAME, 0);
+  /* Tenant 0 deferred on a, c listed at 244. The flush at 250 frees c and
+   * leaves a's removal pending. a's post-grant event, seen at 254, frees it
+   * and ends the deferral with a refill that has no head, so the tenant
+   * goes inactive at 318. */
+  nmt_model_post_event(220, 2, FRAME, 0);
   nmt_model_post_event(230, 0, FRAME, NMT_EVT_POST_GRANT);
-  EXPECT(nmt_model_tenant_state(0) == NMT_TENANT_LISTED, "flush: tenant 0 state %d",
-         nmt_model_tenant_state(0));
-  EXPECT(command(246, NMT_CMD_FLUSH_TENANT, 0, 0, 0, 0, 0, 0, 0) == NMT_CMD_OK, "flush");
+  expect_states("flush", 249, 0, NMT_TENANT_DEFERRED, 2, NMT_FLOW_LISTED);
+  EXPECT(command(250, NMT_CMD_FLUSH_TENANT, 0, 0, 0, 0, 0, 0, 0) == NMT_CMD_OK, "flush");
   EXPECT(nmt_model_flow_state(0) == NMT_FLOW_IN_SERVICE &&
              nmt_model_flow_state(2) == NMT_FLOW_FREE &&
-             nmt_model_tenant_state(0) == NMT_TENANT_INACTIVE,
+             nmt_model_tenant_state(0) == NMT_TENANT_DEFERRED,
          "flush: states %d %d %d", nmt_model_flow_state(0), nmt_model_flow_state(2),
          nmt_model_tenant_state(0));
-  expect_none("flush", 250);
   EXPECT(command(251, NMT_CMD_ADD_FLOW, 0, 0, INV_ONE, 0, 0, 0, 0) == NMT_CMD_ERR_NOT_IDLE,
          "flush: add before the post-grant event");
+  expect_states("flush", 254, 0, NMT_TENANT_REFILLING, 0, NMT_FLOW_FREE);
   EXPECT(command(260, NMT_CMD_ADD_FLOW, 0, 0, INV_ONE, 0, 0, 0, 0) == NMT_CMD_OK,
          "flush: add after the post-grant event");
-  expect_none("flush", 270);
+  expect_states("flush", 317, 0, NMT_TENANT_REFILLING, 0, NMT_FLOW_IDLE);
+  expect_states("flush", 318, 0, NMT_TENANT_INACTIVE, 0, NMT_FLOW_IDLE);
+  expect_none("flush", 320);
 }
 
 /* ----------------------------------------------------------------------------
@@ -290,46 +320,39 @@ static void move_and_flush(void) {
  * ----------------------------------------------------------------------------
  */
 static void class_key_lag(void) {
-  /* Tenants X (w = 1), Y (w = 2) and Z (w = 1) in class 0 with sigma 1/4,
-   * so W gains 250 a decision. X and Y hold two flows each, Z one. Decision
-   * k sees K = W(k - 5), or 0 for k < 5, and clamps it to the smallest
-   * listed S_t.
-   *   k  K     listed (S_t, F_t)                     clamp  grant  W(k)
-   *   0  0     X (0, 1000) Y (0, 500)                0      y1     250
-   *   1  0     X (0, 1000) Y (500, 1000)             0      x1     500
-   *   2  0     Y (500, 1000) X (1000, 2000)          500    y2     750
-   *   3  0     X (1000, 2000) Y (1000, 1500)         1000   y1     1250
-   *   4  0     X (1000, 2000) Y (1500, 2000)         1000   x2     1500
-   *   5  250   Y (1500, 2000) X (2000, 3000)         1500   y2     1750
-   *   6  500   Y (2000, 2500) X (2000, 3000)         2000   y1     2250
-   * z1 arrives before decision 7 and sees V_c = W(2) = 750: S_Z = 750,
-   * F_Z = 1,750.
-   *   7  750   Z (750, 1750) X (2000, 3000) Y (2500, 3000)  750  z1  2500
-   *   8  1250  X (2000, 3000) Y (2500, 3000)         2000   x1
-   * With no lag Z would get S_Z = 2,250 and decision 7 would grant x1. */
-  static const uint32_t order[] = {2, 0, 3, 2, 1, 3, 2, 4, 0};
-
+  /* Class sigma 1/2 with tenants T0 and T1 of w^-1 = 1. T0 (one flow) is
+   * granted every 100 cycles from 200, each decision clamps K to its
+   * S_t = 1000 k, so W(k) = 1000 k + 500. After decision 19 (cycle 2,100)
+   * the class has made 20 decisions and V_c is W(20 - 1 - 16) = 3500. T1's
+   * flow arrives then (seen at 2,194): S_T1 = 3500, F_T1 = 4500, and
+   * decision 20 grants it. T1 is listed again at 2,289 with S_t 4500, and
+   * decision 21 sees K = W(4) = 4500, so T1 is the only eligible tenant and
+   * wins again. Without the lag T1 would start at W(19) = 19,500, and
+   * decision 21 would see K = 20,000 and grant T0 (S_t 20,000). */
   setup();
-  nmt_model_set_class(2, 0, SIGMA_QUARTER, 0, 0, 0, NMT_INFLIGHT_MAX);
-  configure(30, 0, 0, INV_ONE, SIGMA_HALF);
-  configure(31, 1, 0, INV_HALF, SIGMA_HALF);
-  configure(32, 2, 0, INV_ONE, SIGMA_HALF);
+  nmt_model_set_class(2, 0, SIGMA_HALF, 0, 0, 0, NMT_INFLIGHT_MAX);
+  configure(30, 0, 0, INV_ONE, SIGMA_ONE);
+  configure(31, 1, 0, INV_ONE, SIGMA_ONE);
   add_flow(40, 0, 0, INV_ONE, 0);
-  add_flow(41, 1, 0, INV_ONE, 0);
-  add_flow(42, 2, 1, INV_ONE, 0);
-  add_flow(43, 3, 1, INV_ONE, 0);
-  add_flow(44, 4, 2, INV_ONE, 0);
+  add_flow(41, 1, 1, INV_ONE, 0);
   event(100, 0, FRAME, 0);
-  event(101, 1, FRAME, 0);
-  event(102, 2, FRAME, 0);
-  event(103, 3, FRAME, 0);
-  closed_loop("class lag", order, 9, NULL, 4, 442, 4);
+  for (uint32_t k = 0; k < 20; k++) {
+    uint64_t cycle = 200 + 100 * (uint64_t)k;
+
+    expect_grant("class lag", cycle, 0, 0, FRAME);
+    nmt_model_post_event(cycle + 1, 0, FRAME, NMT_EVT_POST_GRANT);
+  }
+  nmt_model_post_event(2170, 1, FRAME, 0);
+  expect_grant("class lag", 2200, 1, 0, FRAME);
+  nmt_model_post_event(2201, 1, FRAME, NMT_EVT_POST_GRANT);
+  expect_grant("class lag", 2300, 1, 0, FRAME);
 }
 
 static void strict_priority(void) {
   /* Tenant P (flow 0) in class 0 and tenant Q (flow 1) in class 1, one
-   * flow each, so a tenant is inactive between a grant and its post-grant
-   * event. Class 0 has a 3,000-byte in-flight limit. */
+   * flow each, so every grant defers and the tenant is listed again 89
+   * cycles after it (post-grant event in the next cycle). Class 0 has a
+   * 3,000-byte in-flight limit. */
   setup();
   nmt_model_set_class(2, 0, SIGMA_ONE, 0, 0, 0, 3000);
   nmt_model_set_class(3, 1, SIGMA_ONE, 0, 0, 0, NMT_INFLIGHT_MAX);
@@ -340,39 +363,44 @@ static void strict_priority(void) {
   event(100, 0, FRAME, 0);
   event(101, 1, FRAME, 0);
 
-  /* Both listed: class 0. P then waits for its post-grant event. */
+  /* Both listed: class 0 first */
   expect_grant("priority", 200, 0, 0, FRAME);
   nmt_model_post_event(201, 0, FRAME, NMT_EVT_POST_GRANT);
   expect_grant("priority", 210, 1, 1, FRAME);
   nmt_model_post_event(211, 1, FRAME, NMT_EVT_POST_GRANT);
-  expect_grant("priority", 240, 0, 0, FRAME);
-  nmt_model_post_event(241, 0, FRAME, NMT_EVT_POST_GRANT);
+  expect_none("priority", 288);
+  expect_grant("priority", 289, 0, 0, FRAME);
+  nmt_model_post_event(290, 0, FRAME, NMT_EVT_POST_GRANT);
 
-  /* Class 0 paused from 245 to 299 */
-  nmt_model_post_pause(245, 0, 1);
-  nmt_model_post_pause(300, 0, 0);
-  expect_grant("pause", 270, 1, 1, FRAME);
-  nmt_model_post_event(271, 1, FRAME, NMT_EVT_POST_GRANT);
+  /* Class 0 paused from 300 to 399 */
+  nmt_model_post_pause(300, 0, 1);
+  nmt_model_post_pause(400, 0, 0);
   expect_grant("pause", 299, 1, 1, FRAME);
   nmt_model_post_event(300, 1, FRAME, NMT_EVT_POST_GRANT);
-  expect_grant("resume", 300, 0, 0, FRAME);
-  nmt_model_post_event(301, 0, FRAME, NMT_EVT_POST_GRANT);
+  expect_grant("pause", 388, 1, 1, FRAME);
+  nmt_model_post_event(389, 1, FRAME, NMT_EVT_POST_GRANT);
+  expect_none("pause", 399);
+  expect_grant("resume", 400, 0, 0, FRAME);
+  nmt_model_post_event(401, 0, FRAME, NMT_EVT_POST_GRANT);
 
-  /* Charges of the grants at 200, 240 and 300 land at 224, 264 and 324,
+  /* Charges of the grants at 200, 289 and 400 land at 224, 313 and 424,
    * leaving 3,000 bytes in flight, at the limit, until the completion
-   * accepted at 320 lands at 344 */
-  nmt_model_post_completion(320, 0, FRAME);
-  nmt_model_run(323);
-  EXPECT(nmt_model_inflight(0) == 2000, "in flight %u at 323", nmt_model_inflight(0));
-  expect_grant("limit", 330, 1, 1, FRAME);
-  EXPECT(nmt_model_inflight(0) == 3000, "in flight %u at 330", nmt_model_inflight(0));
-  nmt_model_post_event(331, 1, FRAME, NMT_EVT_POST_GRANT);
-  expect_none("limit", 343);
-  expect_grant("limit", 344, 0, 0, FRAME);
+   * accepted at 480 lands at 504. P is listed again at 489 but cannot
+   * take part, so Q (listed at 477) is granted. */
+  nmt_model_post_completion(480, 0, FRAME);
+  nmt_model_run(423);
+  EXPECT(nmt_model_inflight(0) == 2000, "in flight %u at 423", nmt_model_inflight(0));
+  nmt_model_run(424);
+  EXPECT(nmt_model_inflight(0) == 3000, "in flight %u at 424", nmt_model_inflight(0));
+  expect_grant("limit", 489, 1, 1, FRAME);
+  nmt_model_post_event(490, 1, FRAME, NMT_EVT_POST_GRANT);
+  expect_none("limit", 503);
+  expect_grant("limit", 504, 0, 0, FRAME);
 
-  /* A completion beyond the bytes in flight clamps at zero */
-  nmt_model_post_completion(350, 1, 5000);
-  nmt_model_run(374);
+  /* Class 1 holds 4,000 bytes from its grants at 210, 299, 388 and 489. A
+   * completion beyond them clamps at zero. */
+  nmt_model_post_completion(550, 1, 5000);
+  nmt_model_run(574);
   EXPECT(nmt_model_inflight(1) == 0 && (nmt_model_errors() >> NMT_ERR_CPL_UNDERFLOW & 1),
          "underflow: in flight %u, errors %x", nmt_model_inflight(1), nmt_model_errors());
 }
@@ -385,9 +413,11 @@ static void strict_priority(void) {
 static void pacing(void) {
   /* 1 ns per byte. The add at 30 sets R = T(30) = 58. The first backlog is
    * visible at 64 (T = 126), so R = 126 and the flow is ready at once. The
-   * grant at 70 moves R to 1,126. The post-grant event at 95 (T = 188) sends
-   * the flow to the release list. It is due at 564, the first cycle with
-   * T >= 1,126, and visible at 564 + N_REL = 576 (T = 1,150). */
+   * grant at 70 moves R to 1,126 and defers the tenant. The post-grant event
+   * seen at 95 (T = 188) sends the flow to the release list, and the refill
+   * it starts has no head, so the tenant is inactive from 159. The flow is
+   * due at 564, the first cycle with T >= 1,126, and visible at 564 + N_REL
+   * = 576 (T = 1,150), where it becomes the head again. */
   nmt_model_init(64, 8);
   nmt_model_set_increment(0, INC_TWO);
   nmt_model_set_class(1, 0, SIGMA_ONE, 0, 0, 0, NMT_INFLIGHT_MAX);
@@ -398,6 +428,7 @@ static void pacing(void) {
   event(71, 0, FRAME, NMT_EVT_POST_GRANT);
   EXPECT(nmt_model_flow_state(0) == NMT_FLOW_WAITING, "pacing: state %d",
          nmt_model_flow_state(0));
+  expect_states("pacing", 159, 0, NMT_TENANT_INACTIVE, 0, NMT_FLOW_WAITING);
   expect_none("pacing", 575);
   expect_time("pacing", 576, 0, 1150);
 }
@@ -430,19 +461,20 @@ static void release_order(void) {
 
 static void token_bucket(void) {
   /* Tenant 0 (class 0, flow 0): 1 byte per ns, burst 1,500, configured at
-   * 25 (T = 48) with full tokens.
-   *   64  (T 126)  backlog: 1,500, listed
-   *   70  (T 138)  grant: 1,500 - 1,000 = 500, inactive
-   *   95  (T 188)  post-grant: 500 + 50 = 550, listed
-   *   100 (T 198)  grant: 560 - 1,000 = -440, inactive
-   *   125 (T 248)  post-grant: -440 + 50 = -390, waits until 248 + 390 = 638
-   *   320 (T 638)  due, visible at 332 (T 662) with 24 tokens
-   * Tenant 1 (class 1, flows 2 and 3), same bucket, configured at 26
-   * (T = 50), decides only while class 0 has no listed tenant.
-   *   72  (T 142)  grant flow 2: 1,500 - 1,000 = 500, flow 3 is next, listed
-   *   110 (T 218)  grant flow 3: 576 - 1,000 = -424, flow 2 is next, so the
-   *                tenant waits until 218 + 424 = 642
-   *   322 (T 642)  due, visible at 334 (T 666) with 24 tokens */
+   * 25 (T = 48) with full tokens. Tenant 1 (class 1, flows 2 and 3, sigma
+   * 1/2), same bucket, configured at 26 (T = 50).
+   *   64  (T 126)  t0 backlog: 1,500, listed
+   *   66  (T 130)  t1 backlog: 1,500, listed with head f2, f3 listed at 67
+   *   70  (T 138)  grant f0: 1,500 - 1,000 = 500, deferred, f0 back at 95,
+   *                refill lists t0 at 159
+   *   72  (T 142)  grant f2: 500, V_t 500, f3 chosen, t1 listed at 136
+   *   140 (T 278)  grant f3: 636 - 1,000 = -364, release at 642. V_t 1,000,
+   *                F 1,000 and 1,064 before f2's 2,000, so deferred. f3 back
+   *                at 165 ties f2 (listed at 140) and loses. At 229 t1 has
+   *                head f2 and waits: due at 322 (T 642)
+   *   160 (T 318)  grant f0: 680 - 1,000 = -320, release at 638, deferred,
+   *                f0 back at 185, waits from 249: due at 320 (T 638)
+   * t0 is visible at 332 (T 662) and t1 at 334 (T 666). */
   nmt_model_init(64, 8);
   nmt_model_set_increment(0, INC_TWO);
   nmt_model_set_class(1, 0, SIGMA_ONE, 0, 0, 0, NMT_INFLIGHT_MAX);
@@ -463,10 +495,14 @@ static void token_bucket(void) {
   nmt_model_post_event(71, 0, FRAME, NMT_EVT_POST_GRANT);
   expect_time("bucket", 72, 2, 142);
   nmt_model_post_event(73, 2, FRAME, NMT_EVT_POST_GRANT);
-  expect_time("bucket", 100, 0, 198);
-  nmt_model_post_event(101, 0, FRAME, NMT_EVT_POST_GRANT);
-  expect_time("bucket", 110, 3, 218);
-  nmt_model_run(125);
+  expect_none("bucket", 135);
+  expect_time("bucket", 140, 3, 278);
+  nmt_model_post_event(141, 3, FRAME, NMT_EVT_POST_GRANT);
+  expect_time("bucket", 160, 0, 318);
+  nmt_model_post_event(161, 0, FRAME, NMT_EVT_POST_GRANT);
+  expect_states("bucket", 164, 1, NMT_TENANT_DEFERRED, 2, NMT_FLOW_LISTED);
+  expect_states("bucket", 165, 1, NMT_TENANT_REFILLING, 2, NMT_FLOW_HEAD);
+  nmt_model_run(300);
   EXPECT(nmt_model_tenant_state(0) == NMT_TENANT_WAITING &&
              nmt_model_tenant_state(1) == NMT_TENANT_WAITING,
          "bucket: tenant states %d %d", nmt_model_tenant_state(0), nmt_model_tenant_state(1));
@@ -546,45 +582,93 @@ static void refusals(void) {
  */
 static long long reset_time(uint64_t cycle) { return (long long)(((cycle - 1) * 154202u) >> 16); }
 
+#define EDGE0 1000
+
+static void reg(uint64_t cycle, uint32_t addr, uint32_t data) {
+  nmt_model_reg_write(EDGE0 + (long long)cycle, (int)addr, (int)data, 0xf);
+}
+
+/* Arguments in the words of the register map, then the doorbell */
+static void doorbell(uint64_t cycle, uint32_t opcode, uint32_t word0, uint32_t inv_weight) {
+  reg(cycle - 3, 0x040, word0);
+  reg(cycle - 2, 0x044, inv_weight);
+  reg(cycle - 1, 0x048, SIGMA_ONE);
+  reg(cycle, 0x058, opcode);
+}
+
+static int result(uint64_t effect, uint32_t seq, uint32_t opcode, uint32_t status) {
+  uint32_t word = 1u << 31 | 1u << 16 | seq << 8 | status << 4 | opcode;
+
+  return nmt_model_cmd_result(EDGE0 + (long long)effect + 30, (int)word, (int)reset_time(effect));
+}
+
 static void scoreboard_calls(void) {
+  /* CTRL.ENABLE at 5 is seen from 29. Configure at 12 and add at 13 take
+   * effect at 36 and 37 as their result times say. */
   EXPECT(nmt_model_open("model", 64, 8) == NMT_MODEL_OK, "scoreboard: open");
-  nmt_model_reset(1000);
-  nmt_model_set_class(1, 0, SIGMA_ONE, 0, 0, 0, NMT_INFLIGHT_MAX);
-  configure(30, 0, 0, INV_ONE, SIGMA_ONE);
-  add_flow(31, 0, 0, INV_ONE, 0);
-  nmt_model_event(1100, 0, FRAME, 0);
-  EXPECT(nmt_model_grant(1205, 0, 0, FRAME, reset_time(200)) == NMT_MODEL_OK, "scoreboard: %s",
+  nmt_model_reset(EDGE0);
+  reg(5, 0x010, 1);
+  doorbell(12, NMT_CMD_CFG_TENANT, 0, INV_ONE);
+  doorbell(13, NMT_CMD_ADD_FLOW, 0, INV_ONE);
+  nmt_model_event(EDGE0 + 100, 0, FRAME, 0);
+  EXPECT(nmt_model_grant(EDGE0 + 205, 0, 0, FRAME, reset_time(200)) == 0,
+         "scoreboard: grant held while commands owe results");
+  EXPECT(nmt_model_grants_checked() == 0, "scoreboard: grant checked too early");
+  EXPECT(result(36, 0, NMT_CMD_CFG_TENANT, NMT_CMD_OK) == NMT_MODEL_OK, "scoreboard: %s",
          nmt_model_message());
+  EXPECT(result(37, 1, NMT_CMD_ADD_FLOW, NMT_CMD_OK) == NMT_MODEL_OK, "scoreboard: %s",
+         nmt_model_message());
+  EXPECT(nmt_model_check() == 0 && nmt_model_grants_checked() == 1, "scoreboard: %s",
+         nmt_model_message());
+  EXPECT(nmt_model_commands_checked() == 2, "scoreboard: commands checked %lld",
+         nmt_model_commands_checked());
 
-  /* Paused from 243 to 252 by changes driven at 240 and 250 */
-  nmt_model_event(1201, 0, FRAME, NMT_EVT_POST_GRANT);
-  nmt_model_xoff(1240, 1);
-  nmt_model_xoff(1250, 0);
-  EXPECT(nmt_model_grant(1245, 0, 0, FRAME, reset_time(243)) == NMT_MODEL_MISMATCH,
+  /* The post-grant event seen at 225 starts the refill, listed from 289.
+   * Paused from 293 to 302 by changes driven at 290 and 300. */
+  nmt_model_event(EDGE0 + 201, 0, FRAME, NMT_EVT_POST_GRANT);
+  nmt_model_xoff(EDGE0 + 290, 1);
+  nmt_model_xoff(EDGE0 + 300, 0);
+  EXPECT(nmt_model_grant(EDGE0 + 297, 0, 0, FRAME, reset_time(295)) == 1,
          "scoreboard: grant while paused confirmed");
-  EXPECT(nmt_model_grant(1255, 0, 0, FRAME, reset_time(253)) == NMT_MODEL_OK, "scoreboard: %s",
+  printf("scoreboard mismatch message: %s\n", nmt_model_message());
+  EXPECT(nmt_model_grant(EDGE0 + 305, 0, 0, FRAME, reset_time(303)) == 0, "scoreboard: %s",
          nmt_model_message());
 
-  /* Wrong flow, then a time that no cycle has */
-  nmt_model_event(1254, 0, FRAME, NMT_EVT_POST_GRANT);
-  EXPECT(nmt_model_grant(1302, 1, 0, FRAME, reset_time(300)) == NMT_MODEL_MISMATCH,
-         "scoreboard: wrong flow confirmed");
-  printf("scoreboard mismatch message: %s\n", nmt_model_message());
-  EXPECT(reset_time(301) == reset_time(300) + 2, "scoreboard: times %lld %lld", reset_time(300),
-         reset_time(301));
-  EXPECT(nmt_model_grant(1303, 0, 0, FRAME, reset_time(300) + 1) == NMT_MODEL_MISMATCH,
-         "scoreboard: missing time confirmed");
+  /* The flow goes empty and the tenant inactive at 392, with nothing left */
+  nmt_model_event(EDGE0 + 304, 0, 0, NMT_EVT_POST_GRANT | NMT_EVT_EMPTY);
+  EXPECT(nmt_model_final(EDGE0 + 500) == 0, "scoreboard: final %s", nmt_model_message());
+  EXPECT(nmt_model_error_bits() == 0 && nmt_model_dropped() == 0, "scoreboard: errors %x",
+         nmt_model_error_bits());
 
-  /* A register write that the model cannot apply stops every check */
-  nmt_model_reg_write(1400, 0, 1, 15);
-  EXPECT(nmt_model_grant(1500, 0, 0, FRAME, reset_time(500)) == NMT_MODEL_ABSENT,
-         "scoreboard: unmodelled write ignored");
+  /* Wrong flow, a time that no cycle has, a bad result, backlog left */
+  nmt_model_reset(EDGE0);
+  reg(5, 0x010, 1);
+  doorbell(12, NMT_CMD_CFG_TENANT, 0, INV_ONE);
+  doorbell(13, NMT_CMD_ADD_FLOW, 0, INV_ONE);
+  EXPECT(result(36, 0, NMT_CMD_CFG_TENANT, NMT_CMD_OK) == NMT_MODEL_OK, "scoreboard: %s",
+         nmt_model_message());
+  EXPECT(result(37, 1, NMT_CMD_ADD_FLOW, NMT_CMD_ERR_SIGMA) == NMT_MODEL_OK, "scoreboard: %s",
+         nmt_model_message());
+  nmt_model_event(EDGE0 + 100, 0, FRAME, 0);
+  EXPECT(nmt_model_grant(EDGE0 + 205, 1, 0, FRAME, reset_time(200)) == 2,
+         "scoreboard: wrong flow and status confirmed");
+  EXPECT(reset_time(501) == reset_time(500) + 2, "scoreboard: times %lld %lld", reset_time(500),
+         reset_time(501));
+  EXPECT(nmt_model_grant(EDGE0 + 503, 0, 0, FRAME, reset_time(500) + 1) == 1,
+         "scoreboard: missing time confirmed");
+  EXPECT(nmt_model_cmd_result(EDGE0 + 600, (int)(1u << 31 | 5u << 8), 0) == NMT_MODEL_MISMATCH,
+         "scoreboard: result without a doorbell confirmed");
+  nmt_model_event(EDGE0 + 520, 0, 0, NMT_EVT_POST_GRANT);
+  EXPECT(nmt_model_final(EDGE0 + 700) == 1, "scoreboard: backlog left confirmed");
+  printf("scoreboard final message: %s\n", nmt_model_message());
+  EXPECT(nmt_model_error_bits() == 1 << NMT_ERR_EVT_LEN && nmt_model_dropped() == 1,
+         "scoreboard: errors %x dropped %d", nmt_model_error_bits(), nmt_model_dropped());
 }
 
 int main(void) {
-  two_flows_one_to_two();
-  three_flows_two_one_one();
-  eligibility();
+  refill_and_deferral();
+  deferral_empty_list();
+  refill_without_head();
   withdrawn_head();
   move_and_flush();
   class_key_lag();

@@ -27,6 +27,8 @@ class nmt_tb_dma_model;
   int unsigned          split_percent = 0;
 
   completion_rec_t      pending[$];
+  // Accepted completions, with the acceptance edge in due
+  completion_rec_t      log[$];
   int unsigned          completions_sent = 0;
   int unsigned          cpl_accepted_in_reset = 0;
   longint unsigned      bytes_in_flight[CLASSES];
@@ -124,6 +126,7 @@ class nmt_tb_dma_model;
         if (showing && cpl.cb.ready) begin
           showing = 1'b0;
           completions_sent++;
+          log.push_back('{due: tb_cycle(), cls: shown.cls, bytes: shown.bytes});
           bytes_in_flight[shown.cls] -= longint'(shown.bytes);
           scoreboard.on_completion(tb_cycle(), shown.cls, shown.bytes);
           watchdog.progress();

@@ -93,6 +93,107 @@ class nmt_tb_env;
   endtask
 
   // --------------------------------------------------------------------------
+  // Commands
+  // --------------------------------------------------------------------------
+  // Writes the argument words that the opcode reads, rings the doorbell and
+  // polls CMD_RESULT until the result is posted. The result and its time go
+  // to the scoreboard, which recovers the effect cycle from the time.
+  task automatic command(cmd_op_e opcode, reg_data_t words[CMD_ARG_WORDS],
+                         output cmd_status_e status, input int unsigned poll_limit = 200_000);
+    bit [CMD_ARG_WORDS-1:0] read_words;
+    reg_data_t result;
+    reg_data_t result_time;
+    longint unsigned result_edge;
+    axil_result_t access;
+    int unsigned waited;
+
+    case (opcode)
+      CMD_NOP:        read_words = 6'b00_0000;
+      CMD_ADD_FLOW:   read_words = 6'b01_0011;
+      CMD_CFG_TENANT: read_words = 6'b11_1111;
+      default:        read_words = 6'b11_1111;
+    endcase
+    for (int unsigned i = 0; i < CMD_ARG_WORDS; i++)
+      if (read_words[i]) master.write_ok(cmd_arg(i), words[i]);
+    master.write_ok(REG_CMD_DOORBELL, 32'(opcode));
+
+    status = CMD_OK;
+    waited = 0;
+    forever begin
+      master.read(REG_CMD_RESULT, access);
+      result      = access.data;
+      result_edge = access.addr_edge;
+      if (access.done && access.resp == AXI_RESP_OKAY && result[RESULT_VALID]) break;
+      waited += 16;
+      if (waited > poll_limit) begin
+        nmt_tb_log::error($sformatf("command %s: no result in %0d cycles", opcode.name(),
+                                    poll_limit));
+        return;
+      end
+      cycles(16);
+    end
+    master.read_ok(REG_CMD_RESULT_TIME, result_time);
+    nmt_tb_log::check_eq(64'(result[3:0]), 64'(opcode), $sformatf("command %s: result opcode",
+                                                                  opcode.name()));
+    status = cmd_status_e'(result[RESULT_STATUS_SHIFT+:4]);
+    scoreboard.on_cmd_result(result_edge, result, result_time);
+    watchdog.progress();
+  endtask
+
+  task automatic command_ok(cmd_op_e opcode, reg_data_t words[CMD_ARG_WORDS]);
+    cmd_status_e status;
+    command(opcode, words, status);
+    nmt_tb_log::check(status == CMD_OK, $sformatf("command %s: status %s", opcode.name(),
+                                                  status.name()));
+  endtask
+
+  // Pacing and shaping off: rate, inverse rate and burst zero
+  task automatic configure_tenant(int unsigned tenant, int unsigned cls,
+                                  int unsigned inv_weight, int unsigned sigma);
+    reg_data_t words[CMD_ARG_WORDS];
+    words    = '{default: '0};
+    words[0] = (reg_data_t'(tenant) << 16) | (reg_data_t'(cls) << 28);
+    words[1] = inv_weight;
+    words[2] = sigma;
+    command_ok(CMD_CFG_TENANT, words);
+  endtask
+
+  task automatic add_flow(int unsigned flow, int unsigned tenant, int unsigned inv_weight);
+    reg_data_t words[CMD_ARG_WORDS];
+    words    = '{default: '0};
+    words[0] = reg_data_t'(flow) | (reg_data_t'(tenant) << 16);
+    words[1] = inv_weight;
+    command_ok(CMD_ADD_FLOW, words);
+  endtask
+
+  task automatic nop();
+    reg_data_t words[CMD_ARG_WORDS];
+    words = '{default: '0};
+    command_ok(CMD_NOP, words);
+  endtask
+
+  task automatic enable(bit on = 1'b1);
+    master.write_ok(REG_CTRL, 32'(on));
+  endtask
+
+  // Polls STATUS until the initialization walk has ended
+  task automatic wait_walk(int unsigned limit = FLOWS + 8192);
+    reg_data_t value;
+    int unsigned waited = 0;
+    forever begin
+      master.read_ok(REG_STATUS, value);
+      if (value[0]) break;
+      waited += 64;
+      if (waited > limit) begin
+        nmt_tb_log::error($sformatf("walk not done after %0d cycles", limit));
+        break;
+      end
+      cycles(64);
+      watchdog.progress();
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
   // Reset
   // --------------------------------------------------------------------------
   // Returns in the step that raises rst_n, so a caller can start a transfer

@@ -35,6 +35,7 @@ class nmt_tb_grant_monitor;
         have_time = 1'b0;
         continue;
       end
+      if (gnt.cb.valid && !gnt.cb.ready) scoreboard.on_hold(tb_cycle());
       if (!(gnt.cb.valid && gnt.cb.ready)) continue;
 
       grant.cycle   = tb_cycle();

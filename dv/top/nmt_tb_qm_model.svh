@@ -27,16 +27,20 @@ class nmt_tb_qm_model;
   bit                   announced[int unsigned];
   bit                   in_service[int unsigned];
   bit                   backlog_queued[int unsigned];
+  int unsigned          announced_ids[$];
   int unsigned          backlog_fifo[$];
   post_grant_t          replies[$];
+  event_rec_t           injected[$];
 
   // Event on the port
   bit                   showing;
   event_rec_t           shown;
   bit                   shown_post_grant;
+  bit                   shown_injected;
 
   // Counts
   int unsigned          accepted = 0;
+  int unsigned          injected_accepted = 0;
   int unsigned          accepted_in_reset = 0;
   int unsigned          grants_seen = 0;
   event_rec_t           log[$];
@@ -72,6 +76,33 @@ class nmt_tb_qm_model;
   // announced again once the test lets events run.
   function void announce_all();
     foreach (frames[flow]) if (frames[flow].size() != 0) queue_backlog(flow);
+  endfunction
+
+  // An event offered as given, ahead of every other one and outside the
+  // queue bookkeeping, to probe the block's checks
+  function void inject(int unsigned flow, int unsigned len, logic [EVT_FLAGS_W-1:0] flags);
+    event_rec_t rec;
+    rec.cycle = 0;
+    rec.flow  = flow;
+    rec.len   = len;
+    rec.flags = flags;
+    injected.push_back(rec);
+  endfunction
+
+  // No frame, no event owed and not in service: the block holds it idle
+  function bit is_idle(int unsigned flow);
+    if (frames.exists(flow) && frames[flow].size() != 0) return 1'b0;
+    if (announced.exists(flow) && announced[flow]) return 1'b0;
+    if (in_service.exists(flow) && in_service[flow]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // Every frame granted and every post-grant event sent
+  function bit drained();
+    if (showing || replies.size() != 0 || backlog_fifo.size() != 0 || injected.size() != 0)
+      return 1'b0;
+    foreach (in_service[flow]) if (in_service[flow]) return 1'b0;
+    return backlogged_flows() == 0;
   endfunction
 
   function int unsigned backlogged_flows();
@@ -153,29 +184,44 @@ class nmt_tb_qm_model;
 
   // A repeated, unflagged event for a flow the scheduler already holds. A
   // flow in service is a legal choice, so that the event can cross a grant.
+  // The block does not use the length of a coalesced event, so any legal
+  // length is sent.
+  // Flows leave announced_ids lazily, when a pick finds them no longer
+  // announced, so one pick costs a few draws.
   local function bit pick_unflagged(output event_rec_t rec);
-    int unsigned candidates[$];
-    foreach (announced[flow]) if (announced[flow] && head_len(flow) != 0) candidates.push_back(flow);
-    if (candidates.size() == 0) return 0;
-    rec.flow  = candidates[rng.below(candidates.size())];
-    rec.len   = head_len(rec.flow);
+    int unsigned index;
+    int unsigned flow;
+    forever begin
+      if (announced_ids.size() == 0) return 0;
+      index = rng.below(announced_ids.size());
+      flow  = announced_ids[index];
+      if (announced.exists(flow) && announced[flow]) break;
+      announced_ids[index] = announced_ids[$];
+      void'(announced_ids.pop_back());
+    end
+    if (head_len(flow) == 0) return 0;
+    rec.flow  = flow;
+    rec.len   = rng.range(LEN_MIN, LEN_MAX);
     rec.flags = '0;
     return 1;
   endfunction
 
-  local function void accept(event_rec_t rec, bit post_grant);
+  local function void accept(event_rec_t rec, bit post_grant, bit probe);
     rec.cycle = tb_cycle();
     accepted++;
     log.push_back(rec);
     scoreboard.on_event(rec);
     watchdog.progress();
-    if (post_grant) begin
+    if (probe) begin
+      injected_accepted++;
+    end else if (post_grant) begin
       in_service[rec.flow] = 1'b0;
       if (rec.flags[EVT_FLAG_EMPTY]) begin
         announced[rec.flow] = 1'b0;
         if (head_len(rec.flow) != 0) queue_backlog(rec.flow);
       end
     end else if (rec.len != 0) begin
+      if (!(announced.exists(rec.flow) && announced[rec.flow])) announced_ids.push_back(rec.flow);
       announced[rec.flow] = 1'b1;
     end
   endfunction
@@ -186,8 +232,10 @@ class nmt_tb_qm_model;
   function void on_reset();
     showing = 1'b0;
     replies.delete();
+    injected.delete();
     backlog_fifo.delete();
     announced.delete();
+    announced_ids.delete();
     in_service.delete();
     backlog_queued.delete();
     announce_all();
@@ -207,7 +255,7 @@ class nmt_tb_qm_model;
       end else begin
         in_reset = 1'b0;
         if (showing && evt.cb.ready) begin
-          accept(shown, shown_post_grant);
+          accept(shown, shown_post_grant, shown_injected);
           showing = 1'b0;
         end
         if (gnt.cb.valid && gnt.cb.ready) begin
@@ -221,8 +269,17 @@ class nmt_tb_qm_model;
       end
 
       if (!showing && enabled && rng.chance(event_percent)) begin
-        post_grant = 1'b1;
-        showing = pick_reply(rec);
+        shown_injected = 1'b0;
+        post_grant = 1'b0;
+        if (injected.size() != 0) begin
+          rec = injected.pop_front();
+          showing = 1'b1;
+          shown_injected = 1'b1;
+        end
+        if (!showing) begin
+          post_grant = 1'b1;
+          showing = pick_reply(rec);
+        end
         if (!showing) begin
           post_grant = 1'b0;
           showing = pick_backlog(rec);

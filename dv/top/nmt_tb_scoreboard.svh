@@ -11,6 +11,7 @@ import "DPI-C" function int nmt_model_open(
   input int    tenants
 );
 import "DPI-C" function void nmt_model_reset(input longint cycle);
+import "DPI-C" function void nmt_model_wait_bound(input int cycles);
 import "DPI-C" function void nmt_model_reg_write(
   input longint cycle,
   input int     addr,
@@ -32,33 +33,102 @@ import "DPI-C" function void nmt_model_xoff(
   input longint cycle,
   input int     xoff
 );
-import "DPI-C" function int nmt_model_grant(
+import "DPI-C" function int nmt_model_cmd_result(
+  input longint cycle,
+  input int     result,
+  input int     time_lo
+);
+import "DPI-C" function int nmt_model_grant_held(
   input longint cycle,
   input int     flow,
   input int     cls,
   input int     len,
-  input longint time_ns
+  input longint time_ns,
+  input longint hold_edge
 );
+import "DPI-C" function int nmt_model_check();
+import "DPI-C" function int nmt_model_final(input longint cycle);
+import "DPI-C" function longint nmt_model_grants_checked();
+import "DPI-C" function longint nmt_model_commands_checked();
+import "DPI-C" function int nmt_model_error_bits();
+import "DPI-C" function int nmt_model_dropped();
+import "DPI-C" function longint nmt_model_fluid_grants();
+import "DPI-C" function void nmt_model_fluid_report(input int worst_count);
 import "DPI-C" function string nmt_model_message();
+
+// Fluid-share checker entry points, for tests that run their own instance.
+// The model already feeds every grant to a checker of its own.
+`define NMT_TB_FLUID_IMPORTS
+import "DPI-C" function int nmt_fluid_init(
+  input int unsigned flows,
+  input int unsigned tenants
+);
+import "DPI-C" function int nmt_fluid_flow(
+  input int unsigned flow,
+  input int unsigned tenant,
+  input int unsigned inv_weight
+);
+import "DPI-C" function int nmt_fluid_flow_weight(
+  input int unsigned flow,
+  input int unsigned tenant,
+  input int unsigned weight
+);
+import "DPI-C" function int nmt_fluid_backlog(
+  input int unsigned flow,
+  input int          on
+);
+import "DPI-C" function int nmt_fluid_arrive(
+  input int unsigned flow,
+  input int unsigned len
+);
+import "DPI-C" function int nmt_fluid_grant(
+  input int unsigned flow,
+  input int unsigned len
+);
+import "DPI-C" function longint unsigned nmt_fluid_violations();
+import "DPI-C" function int nmt_fluid_final(input int unsigned worst_count);
 
 class nmt_tb_scoreboard;
 
   bit          model_present;
-  int unsigned grants_checked = 0;
+  int unsigned grants_seen = 0;
+  int unsigned failures = 0;
+  int unsigned results_seen = 0;
+
+  // Last edge at which a grant was offered and not taken, -1 for none since
+  // the reset. Lets the model tell a full grant FIFO from a held decision.
+  longint      hold_edge = -1;
 
   function new(string seed_name);
     model_present = nmt_model_open(seed_name, FLOWS, TENANTS) == NMT_MODEL_OK;
   endfunction
 
-  // A test whose verdict rests on the grant order calls this first, so that
-  // it fails outright while the model is a placeholder.
+  // A test whose verdict rests on the grant order calls this first
   function void require_model(string why);
     nmt_tb_log::check(model_present, $sformatf("%s needs the reference model: %s", why,
                                                nmt_model_message()));
   endfunction
 
+  // No bound is specified on how long a decision may wait with the grant
+  // channel ready, so the model only reports the decisions past this one.
+  function void set_wait_bound(int unsigned cycles);
+    nmt_model_wait_bound(int'(cycles));
+  endfunction
+
+  local function void report(int found, string what);
+    nmt_tb_log::checks++;
+    if (found <= 0) return;
+    failures += found;
+    nmt_tb_log::error($sformatf("model: %s: %0d failure%s, last: %s", what, found,
+                                (found == 1) ? "" : "s", nmt_model_message()));
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Inputs
+  // --------------------------------------------------------------------------
   function void on_reset(longint unsigned cycle);
     nmt_model_reset(longint'(cycle));
+    hold_edge = -1;
   endfunction
 
   function void on_reg_write(longint unsigned cycle, int unsigned addr, logic [31:0] data,
@@ -78,15 +148,51 @@ class nmt_tb_scoreboard;
     nmt_model_xoff(longint'(cycle), int'(xoff));
   endfunction
 
+  function void on_cmd_result(longint unsigned cycle, logic [31:0] result, logic [31:0] time_lo);
+    results_seen++;
+    report(nmt_model_cmd_result(longint'(cycle), int'(result), int'(time_lo)), $sformatf(
+           "command result 0x%08h", result));
+  endfunction
+
+  function void on_hold(longint unsigned cycle);
+    hold_edge = longint'(cycle);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Grants
+  // --------------------------------------------------------------------------
+  // The model holds a grant until every command that could take effect
+  // before its decision has posted its result, so a failure may be reported
+  // at a later grant or result.
   function void on_grant(grant_rec_t rec);
-    int status;
-    status = nmt_model_grant(longint'(rec.cycle), int'(rec.flow), int'(rec.cls), int'(rec.len),
-                             longint'(rec.time_ns));
-    grants_checked++;
-    nmt_tb_log::check(status == NMT_MODEL_OK, $sformatf(
-                      "grant %0d (flow %0d, class %0d, length %0d, time %0d) not confirmed: %s",
-                      grants_checked, rec.flow, rec.cls, rec.len, rec.time_ns,
-                      nmt_model_message()));
+    grants_seen++;
+    report(nmt_model_grant_held(longint'(rec.cycle), int'(rec.flow), int'(rec.cls), int'(rec.len),
+                                longint'(rec.time_ns), hold_edge), $sformatf(
+           "grant %0d (flow %0d, class %0d, length %0d, time %0d)", grants_seen, rec.flow,
+           rec.cls, rec.len, rec.time_ns));
+  endfunction
+
+  // Checks what is still held, then that the model has no decision left to
+  // make and no backlog, so that a predicted grant that never came fails
+  function void final_check(longint unsigned cycle, string when);
+    report(nmt_model_final(longint'(cycle)), when);
+    nmt_tb_log::check_eq(64'(nmt_model_grants_checked()), 64'(grants_seen), {
+                         when, ": grants checked against the model"});
+    nmt_tb_log::info($sformatf("%s: %0d grants and %0d commands checked against the model",
+                               when, nmt_model_grants_checked(),
+                               nmt_model_commands_checked()));
+  endfunction
+
+  function int unsigned model_error_bits();
+    return int'(nmt_model_error_bits());
+  endfunction
+
+  function int unsigned model_dropped();
+    return int'(nmt_model_dropped());
+  endfunction
+
+  function void fluid_report(int unsigned worst_count);
+    nmt_model_fluid_report(int'(worst_count));
   endfunction
 
 endclass

@@ -37,6 +37,11 @@ class nmt_test_base;
         ignore = regs[i].live;
         if (regs[i].addr == REG_ERR_STATUS && env.dma.completions_sent != 0)
           ignore |= reg_data_t'(1) << 3;
+        // Events held across the reset name flows that are free again, so
+        // they are taken at the walk end and dropped with ERR_EVT_FLOW
+        if (regs[i].addr == REG_ERR_STATUS && env.qm.accepted != 0)
+          ignore |= reg_data_t'(1) << ERR_EVT_FLOW;
+        if (regs[i].addr == REG_CNT_DROPPED && env.qm.accepted != 0) ignore = '1;
         env.master.read_check(regs[i].addr, regs[i].reset, ~ignore, $sformatf(
                               "%s: reset value of %s", when, regs[i].name));
       end
@@ -148,6 +153,7 @@ class nmt_test_base;
     for (int round = 0; round < 8 && high - low > 1; round++) begin
       probe = (low + high) / 2;
       env.reset(reset_cycles);
+      env.watchdog.expect_progress("walk end probe", WALK_LIMIT + 1000);
       env.until_cycle(probe - 1);
       read_status(value, at);
       if (at <= low || at >= high) begin

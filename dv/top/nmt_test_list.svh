@@ -6,8 +6,9 @@
 `include "nmt_test_reset.svh"
 `include "nmt_test_walk_end.svh"
 `include "nmt_test_cmdq.svh"
-`include "nmt_test_idle_ports.svh"
+`include "nmt_test_random.svh"
 `include "nmt_test_list_scenarios.svh"
+`include "nmt_test_list_resets.svh"
 
 function automatic nmt_test_base nmt_test_create(string name, nmt_tb_env env);
   nmt_test_regs       regs;
@@ -15,7 +16,7 @@ function automatic nmt_test_base nmt_test_create(string name, nmt_tb_env env);
   nmt_test_reset      reset;
   nmt_test_walk_end   walk_end;
   nmt_test_cmdq       cmdq;
-  nmt_test_idle_ports idle_ports;
+  nmt_test_random     random;
   case (name)
     "regs": begin
       regs = new(env);
@@ -37,10 +38,14 @@ function automatic nmt_test_base nmt_test_create(string name, nmt_tb_env env);
       cmdq = new(env);
       return cmdq;
     end
-    "idle_ports": begin
-      idle_ports = new(env);
-      return idle_ports;
+    "random_mixed", "random_bursts", "random_full": begin
+      random = new(env, name, name.substr(7, name.len() - 1));
+      return random;
     end
-    default: return nmt_test_create_scenario(name, env);
+    default: begin
+      nmt_test_base scenario;
+      scenario = nmt_test_create_scenario(name, env);
+      return (scenario != null) ? scenario : nmt_test_create_reset(name, env);
+    end
   endcase
 endfunction

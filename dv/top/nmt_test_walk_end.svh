@@ -26,7 +26,7 @@ class nmt_test_walk_end extends nmt_test_base;
     int unsigned reset_cycles;
     logic [AXI_DATA_W-1:0] errors;
 
-    reset_cycles = env.rng.range(2, 8);
+    reset_cycles = env.rng.range(3, 8);
     find_walk_end(reset_cycles, walk_end);
 
     // An event for a free flow and a completion with nothing in flight, both
@@ -34,8 +34,10 @@ class nmt_test_walk_end extends nmt_test_base;
     env.qm.add_frame(env.rng.below(FLOWS), env.rng.range(LEN_MIN, LEN_MAX));
     fork
       env.reset(reset_cycles);
+      // The transmit-path model drops its pending completions at the first
+      // reset edge, so the probe is injected one edge later, still in reset.
       begin
-        env.cycles(1);
+        env.cycles(2);
         env.dma.inject(env.rng.below(CLASSES), env.rng.range(LEN_MIN, LEN_MAX));
       end
     join

@@ -8,16 +8,18 @@ TOP_TB_SOURCES := $(addprefix $(TOP_TB_DIR)/,nmt_tb_sys_if.sv nmt_tb_axil_if.sv 
 TOP_TB_HEADERS := $(wildcard $(TOP_TB_DIR)/*.svh)
 TOP_RTL        := $(shell find rtl -name '*.sv' -o -name '*.f')
 
-# The reference model replaces this placeholder once it exists, with the
-# include flags its sources need
-TOP_MODEL_C      ?= $(TOP_TB_DIR)/nmt_model_stub.c
-TOP_MODEL_CFLAGS ?=
+# Reference model and fluid-share checker, compiled into the simulation
+TOP_MODEL_C      ?= $(CURDIR)/dv/model/nmt_model.c $(CURDIR)/dv/model/fluid_check.c
+TOP_MODEL_CFLAGS ?= -I$(CURDIR)/dv/model
 
 # Undriven and uninitialized state starts random, so that a missing reset
 # shows up as a failure rather than as a lucky zero.
-TOP_VFLAGS     := --binary --timing --assert --timescale 1ps/1ps \
+# The wide list rows give very large generated functions, which take several
+# times longer to compile at -O2 than at -O1 for little run time.
+TOP_VFLAGS     := --binary --build-jobs $(shell nproc) --timing --assert --timescale 1ps/1ps \
                   --x-assign unique --x-initial unique -Wno-fatal \
-                  -CFLAGS "-O2 $(TOP_MODEL_CFLAGS)" --top-module nmt_top_tb -o Vnmt_top_tb
+                  -CFLAGS "-O1 $(TOP_MODEL_CFLAGS)" \
+                  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1" --top-module nmt_top_tb -o Vnmt_top_tb
 
 # ----------------------------------------------------------------------------
 # Builds
@@ -26,12 +28,21 @@ TOP_VFLAGS     := --binary --timing --assert --timescale 1ps/1ps \
 tb-top-reduced: $(BUILD)/top/reduced/Vnmt_top_tb
 tb-top-full: $(BUILD)/top/full/Vnmt_top_tb
 
-$(BUILD)/top/%/Vnmt_top_tb: $(TOP_TB_SOURCES) $(TOP_TB_HEADERS) $(TOP_MODEL_C) $(TOP_RTL)
+# Verilating takes most of the build, so it has its own stamp. A change to
+# the C model alone only recompiles its objects and relinks.
+$(BUILD)/top/%/verilated.ok: $(TOP_TB_SOURCES) $(TOP_TB_HEADERS) $(TOP_RTL)
 	@mkdir -p $(@D)
 	@echo "building top testbench ($*)"
+	@rm -f $@
 	@$(VERILATOR) $(TOP_VFLAGS) --Mdir $(@D) -f rtl/nmt_$*.f +incdir+$(TOP_TB_DIR) \
 	  $(TOP_TB_SOURCES) $(TOP_MODEL_C) > $(@D)/build.log 2>&1 || \
 	  { tail -40 $(@D)/build.log; echo "FAIL: top testbench build ($*)"; exit 1; }
+	@touch $@
+
+$(BUILD)/top/%/Vnmt_top_tb: $(BUILD)/top/%/verilated.ok $(TOP_MODEL_C) $(wildcard dv/model/*.h)
+	@$(MAKE) --no-print-directory -C $(@D) -f Vnmt_top_tb.mk Vnmt_top_tb >> $(@D)/build.log 2>&1 || \
+	  { tail -40 $(@D)/build.log; echo "FAIL: top testbench link ($*)"; exit 1; }
+	@touch $@
 
 # ----------------------------------------------------------------------------
 # Runs
@@ -54,7 +65,8 @@ endef
 # Tests
 # ----------------------------------------------------------------------------
 TOP_TESTS := test-top-regs test-top-timebase test-top-reset test-top-walk-end \
-             test-top-cmdq test-top-idle-ports test-top-full-reset
+             test-top-cmdq test-top-full-reset \
+             test-top-random-mixed test-top-random-bursts test-top-full-random
 .PHONY: $(TOP_TESTS)
 TESTS += $(TOP_TESTS)
 
@@ -75,8 +87,17 @@ test-top-walk-end: $(BUILD)/top/reduced/Vnmt_top_tb
 test-top-cmdq: $(BUILD)/top/reduced/Vnmt_top_tb
 	$(call top_run,reduced,cmdq,flint,51)
 
-test-top-idle-ports: $(BUILD)/top/reduced/Vnmt_top_tb
-	$(call top_run,reduced,idle_ports,gneiss,61)
-
 test-top-full-reset: $(BUILD)/top/full/Vnmt_top_tb
 	$(call top_run,full,reset,marble,71)
+
+# Random traffic against the reference model and the fluid-share checker
+test-top-random-mixed: $(BUILD)/top/reduced/Vnmt_top_tb
+	$(call top_run,reduced,random_mixed,amber,81)
+	$(call top_run,reduced,random_mixed,birch,82)
+
+test-top-random-bursts: $(BUILD)/top/reduced/Vnmt_top_tb
+	$(call top_run,reduced,random_bursts,cedar,83)
+	$(call top_run,reduced,random_bursts,dune,84)
+
+test-top-full-random: $(BUILD)/top/full/Vnmt_top_tb
+	$(call top_run,full,random_full,ember,85)

@@ -1,0 +1,22 @@
+// ============================================================================
+// nmt_test_list_resets.svh : reset and visibility tests
+// ============================================================================
+`include "nmt_test_rs_base.svh"
+`include "nmt_test_rs_traffic.svh"
+`include "nmt_test_rs_visibility.svh"
+
+function automatic nmt_test_base nmt_test_create_reset(string name, nmt_tb_env env);
+  nmt_test_rs_traffic    traffic;
+  nmt_test_rs_visibility visibility;
+  case (name)
+    "reset_traffic": begin
+      traffic = new(env);
+      return traffic;
+    end
+    "visibility": begin
+      visibility = new(env);
+      return visibility;
+    end
+    default: return null;
+  endcase
+endfunction

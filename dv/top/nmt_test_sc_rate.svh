@@ -1,0 +1,201 @@
+// ============================================================================
+// nmt_test_sc_rate.svh : grant rate with every flow backlogged
+// ============================================================================
+// Every flow of the build is backlogged over every tenant, the queue manager
+// offers an event in every cycle, one command is queued every 1,000 cycles and
+// the grant channel is always ready. Grants are counted by decision cycle
+// over a window after the warm-up. The figures are printed on RATE lines, and
+// only a failure of the run itself fails the test.
+typedef enum int {
+  RATE_UNIFORM,
+  RATE_ONE_TENANT,
+  RATE_DOMINANT
+} rate_variant_e;
+
+class nmt_test_sc_rate extends nmt_scenario_base;
+
+  localparam int unsigned COMMAND_INTERVAL = 1000;
+  localparam int unsigned FRAMES_PER_FLOW = 16;
+
+  rate_variant_e variant;
+  string         label;
+  int unsigned   window;
+  int unsigned   flows_in_use;
+  int unsigned   unflagged;
+  bit            commands_running;
+  bit            command_busy;
+  int unsigned   commands_sent;
+  longint        window_start;
+  longint        window_end;
+  int unsigned   ready_low;
+
+  function new(nmt_tb_env env, string name, rate_variant_e variant, string label);
+    super.new(env, name);
+    this.variant = variant;
+    this.label   = label;
+    if (!$value$plusargs("rate_window=%d", window)) window = 20000;
+    if (!$value$plusargs("rate_flows=%d", flows_in_use)) flows_in_use = FLOWS;
+    if (!$value$plusargs("rate_unflagged=%d", unflagged)) unflagged = 100;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Configuration
+  // --------------------------------------------------------------------------
+  // Tenants of each class with their inverse weights, and flows per tenant
+  task automatic configure();
+    int unsigned tenant_flows[TENANTS];
+    int unsigned tenant_cls[TENANTS];
+    int unsigned tenant_inv[TENANTS];
+    int unsigned flow_inv[$];
+    int unsigned flows[$];
+    longint unsigned sum[CLASSES];
+    int unsigned next_flow;
+    int unsigned rest;
+
+    foreach (tenant_flows[t]) begin
+      tenant_flows[t] = flows_in_use / TENANTS;
+      tenant_cls[t]   = t % CLASSES;
+      tenant_inv[t]   = INV_WEIGHT_ONE;
+    end
+    case (variant)
+      // Class 0 holds one tenant with 1,024 flows, every other flow is spread
+      // over the lower classes
+      RATE_ONE_TENANT: begin
+        tenant_flows[0] = 1024;
+        tenant_cls[0]   = 0;
+        rest            = (flows_in_use > 1024 + TENANTS) ? flows_in_use - 1024 : TENANTS - 1;
+        for (int t = 1; t < TENANTS; t++) begin
+          tenant_cls[t]   = 1 + (t - 1) % (CLASSES - 1);
+          tenant_flows[t] = rest / (TENANTS - 1) + ((t - 1 < rest % (TENANTS - 1)) ? 1 : 0);
+        end
+      end
+      // Tenant 0 holds 63 of the 70 weight units of class 0, 90%
+      RATE_DOMINANT: tenant_inv[0] = INV_WEIGHT_ONE / 63;
+      default: ;
+    endcase
+
+    foreach (sum[c]) sum[c] = 0;
+    foreach (tenant_flows[t]) sum[tenant_cls[t]] += scenario_weight(tenant_inv[t]);
+    for (int c = 0; c < CLASSES; c++) if (sum[c] != 0) set_class_sigma(c, scenario_sigma(sum[c]));
+
+    start_collector();
+    next_flow = 0;
+    foreach (tenant_flows[t]) begin
+      flows.delete();
+      flow_inv.delete();
+      for (int f = 0; f < tenant_flows[t]; f++) begin
+        flows.push_back(next_flow);
+        flow_inv.push_back(INV_WEIGHT_ONE);
+        next_flow++;
+      end
+      setup_tenant(t, tenant_cls[t], tenant_inv[t], flows, flow_inv);
+    end
+    stop_collector();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Background
+  // --------------------------------------------------------------------------
+  // The commands are not needed by the model, being NOPs, but they take
+  // their place in the command path as in the rate scenario
+  task automatic command_stream();
+    while (commands_running) begin
+      env.cycles(COMMAND_INTERVAL);
+      if (!commands_running) break;
+      command_busy = 1'b1;
+      nop();
+      collect(0);
+      command_busy = 1'b0;
+      commands_sent++;
+    end
+  endtask
+
+  task automatic watch_ready();
+    forever begin
+      @(env.evt.cb);
+      if (env.cycle_now() >= window_start && env.cycle_now() < window_end && !env.evt.cb.ready)
+        ready_low++;
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Run
+  // --------------------------------------------------------------------------
+  virtual task body();
+    reg_data_t replays_start;
+    reg_data_t stalls_start;
+    reg_data_t replays_end;
+    reg_data_t stalls_end;
+    longint decision;
+    longint unsigned bytes;
+    int unsigned grants;
+    int unsigned class_grants[CLASSES];
+    real per_slot;
+    real ns;
+    string classes;
+
+    bring_up();
+    configure();
+
+    // Frames around 236 bytes on average, one event per cycle once the
+    // backlog is announced
+    foreach (flow_tenant[flow]) frames(flow, FRAMES_PER_FLOW, LEN_MIN, 408);
+    env.qm.unflagged_percent = unflagged;
+    env.qm.reply_delay_min   = 1;
+    env.qm.reply_delay_max   = 8;
+    env.dma.pattern          = READY_ALWAYS;
+    enable(1'b1);
+
+    window_start = env.cycle_now() + longint'(flows_in_use) + 4 * longint'(N_REFILL) + 2000;
+    window_end   = window_start + longint'(window);
+    ready_low    = 0;
+    commands_running = 1'b1;
+    command_busy     = 1'b0;
+    commands_sent    = 0;
+    fork
+      command_stream();
+      watch_ready();
+    join_none
+
+    env.watchdog.expect_progress("warm-up", 4000);
+    env.until_cycle(window_start - 40);
+    env.master.read_ok(REG_CNT_REPLAYS, replays_start);
+    env.master.read_ok(REG_CNT_BANK_STALLS, stalls_start);
+    env.watchdog.expect_progress("measured window", 4000);
+    env.until_cycle(window_end + 40);
+    env.master.read_ok(REG_CNT_REPLAYS, replays_end);
+    env.master.read_ok(REG_CNT_BANK_STALLS, stalls_end);
+    commands_running = 1'b0;
+    while (command_busy) @(env.sys.cb);
+    enable(1'b0);
+    env.cycles(N_VIS + 200);
+    consume_grants();
+
+    grants = 0;
+    bytes  = 0;
+    foreach (class_grants[c]) class_grants[c] = 0;
+    foreach (env.monitor.grants[i]) begin
+      decision = decision_of(env.monitor.grants[i]);
+      if (decision < window_start || decision >= window_end) continue;
+      grants++;
+      bytes += longint'(env.monitor.grants[i].len);
+      class_grants[env.monitor.grants[i].cls]++;
+    end
+    per_slot = real'(grants) * real'(SLOT_CYCLES) / real'(window);
+    ns       = real'(window) * real'(CLK_PERIOD_PS) / 1000.0;
+    classes  = "";
+    foreach (class_grants[c]) classes = {classes, $sformatf("%s%0d", (c == 0) ? "" : "/",
+                                                           class_grants[c])};
+    $display("RATE %s: build %s, %0d flows, window %0d cycles, %0d grants, %.4f grants per slot, %.1f M grants/s, mean frame %.1f bytes, %.1f Gb/s",
+             label, (FLOWS == 4096) ? "reduced" : "full", flows_in_use, window, grants, per_slot,
+             real'(grants) * 1000.0 / ns, (grants == 0) ? 0.0 : real'(bytes) / real'(grants),
+             real'(bytes) * 8.0 / ns);
+    $display("RATE %s: grants per class %s, CNT_REPLAYS %0d (%0d in the window), CNT_BANK_STALLS %0d (%0d in the window), evt_ready low %0d cycles, %0d commands",
+             label, classes, replays_end, replays_end - replays_start, stalls_end,
+             stalls_end - stalls_start, ready_low, commands_sent);
+    // A window without a single grant is a hang, not a low figure
+    nmt_tb_log::check(grants != 0, "no grant in the measured window");
+    close_checks();
+  endtask
+
+endclass
