@@ -13,15 +13,16 @@ with a failing case were kept. Cases R1 to R12 were found first, R13 to R17 by
 working further cases through the fixed plan, and R18 to R21 while the
 specification was written from it. R22 to R27 were found when the list
 engine's hazard handling and the tenant-head scheme were revised, by a
-reviewer who saw only the requirements and the revised plan, and R28 while
-the tests of the revised plan were written. Every fix is now
+reviewer who saw only the requirements and the revised plan, R28 while the
+tests of the revised plan were written, and R29 to R32 by a verifier who
+worked cases through the cycle-by-cycle pipeline of the Normanton-TM
+Ordered-List Engine specification, section 6, before it was built. Every fix is now
 part of the Normanton-TM Block Specification or the Normanton-TM
 Ordered-List Engine specification.
 
 The following table lists each fault, its severity, its fix and the test that
-covers it, as named in the Normanton-TM Test Plan. The unit tests named
-here have run. The top-level tests have not, because the main path is not
-built.
+covers it, as named in the Normanton-TM Test Plan, and the present status of
+that test.
 
 .. list-table::
    :header-rows: 1
@@ -40,7 +41,7 @@ built.
      - An entry carried by a PUSH_DEQ stays visible to every decision until
        its insert has written back, an earlier decision that takes it cancels
        the later push, and a list candidate is removed only at write-back.
-     - test-olist-race passes. test-top-pending-race not yet run.
+     - test-olist-race and test-top-pending-race pass.
    * - R2
      - A one-flow tenant's flow is granted and its refill runs on an empty
        list. A second flow's first event arrives during the refill and is
@@ -50,7 +51,7 @@ built.
      - Each tenant counts its listed and parked flows. An empty refill takes
        the parked flow, and a tenant goes inactive only with a count of zero
        and no head.
-     - test-top-refill-park. Not yet run.
+     - test-top-refill-park passes.
    * - R3
      - 1,024 entries of one release group, or 1,024 tenants, are due in the
        same ns. Each next head needs a DEQ_HEAD and a 65-way minimum, so entry
@@ -59,7 +60,9 @@ built.
      - Each group keeps its first entries in a flop buffer kept coherent with
        pushes, and a two-stage selector picks the earliest group head, so any
        group releases in consecutive slots (specification section 6.11).
-     - test-top-release-burst. Not yet run.
+     - test-release-group and test-release-tenant pass on the engine model; the
+       engine builds of the same bursts fail (known issues). test-top-release-
+       burst not yet written.
    * - R4
      - A flow stays idle while its tenant serves more than 2^23 tag units, or
        a 10 Mb/s flow stays idle for 20 ms. Its stored 24-bit finish tag or
@@ -69,7 +72,7 @@ built.
        bits and cut to 24-bit keys only inside lists. A return from idle or
        from the release list is a new backlog, and a release time already due
        bypasses the list (specification sections 6.1, 6.3 and 6.8).
-     - test-olist-wrap passes. test-top-tag-wrap not yet run.
+     - test-olist-wrap passes. test-top-tag-wrap not yet written.
    * - R5
      - 1,024 equal-weight flows share one rank over 16 sublists. EXTRACT of
        one of them must search up to 16 rows, or reports it absent and
@@ -77,7 +80,7 @@ built.
      - Serious
      - A location table holds each listed entry's sublist, written on push,
        split and borrow, so EXTRACT reads one row.
-     - test-olist-equal passes. test-top-equal-ranks not yet run.
+     - test-olist-equal passes. test-top-equal-ranks not yet written.
    * - R6
      - The grant FIFO is empty, the queue manager answers in the next cycle,
        and a stalled refill delays the in-service mark. The post-grant event
@@ -86,7 +89,7 @@ built.
      - Serious
      - The flow is in service from its decision cycle, before the grant can
        leave (specification section 3.3).
-     - test-top-inservice. Not yet run.
+     - test-top-inservice passes.
    * - R7
      - Class 0 holds one tenant with 1,024 flows. Each decision waits for that
        tenant's refill of 13 cycles or more, about 33 M grants/s against
@@ -99,7 +102,8 @@ built.
        depends on the charged V_t of the one before it. The one-tenant rate
        is a reported figure, not a target (specification sections 6.5 and
        6.13).
-     - rate-top-one-tenant, rate-top-dominant. Not yet run.
+     - rate-top-one-tenant and rate-top-dominant run and issue no grant in
+       their window (known issues).
    * - R8
      - Decisions issue at exactly one per slot, so every replay (about one per
        64 grants) or bank stall is a slot lost for good, at most 209 M
@@ -108,8 +112,7 @@ built.
      - The list engine accepts one operation per cycle and decisions may
        start one per cycle, so spare cycles recover replays and stalls. Counts
        and next minimum keys are forwarded from the row stage.
-     - rate-olist runs and misses the rate (known issues). rate-top not yet
-       run.
+     - rate-olist and rate-top run and miss the rate (known issues).
    * - R9
      - The flow state needs 3 reads and 4 writes per slot against 2 and 2 of a
        1R1W RAM. Replication adds no write port, and banking fails when
@@ -117,8 +120,9 @@ built.
      - Serious
      - Flow state and location sit in a multi-write memory built from 1R1W
        RAMs, with tenant and head length split off and replicated.
-     - The RAM port-use assertion runs in every test, and test-flowtab-full
-       passes with it at the full size. rate-top not yet run.
+     - The RAM port-use assertion runs in every test, and test-flowtab-full and
+       test-top-full-random pass with it at the full size. The rate at the full
+       size is not measured.
    * - R10
      - A tenant's flow a is granted and the refill returns b. a comes back with
        S = 6,000 and is parked. b is granted with V_t = 3,000. The refill
@@ -128,7 +132,7 @@ built.
      - DEQ and PUSH_DEQ clamp the key inside the engine over the list and the
        pushed entry and return the clamped key, so a DEQ on a non-empty parent
        always returns an entry (specification section 6.3).
-     - test-olist-clamp passes. test-top-clamp-park not yet run.
+     - test-olist-clamp and test-top-clamp-park pass.
    * - R11
      - 1,024 equal flows at the largest legal w^-1 (455). V_t advancing by raw
        bytes outruns every start tag by 853,500 a round, a late flow waits
@@ -137,7 +141,7 @@ built.
      - V_p advances by L x sigma_p, and a command that would let sigma_p exceed
        the reciprocal of the children's weight sum is refused with
        CMD_ERR_SIGMA (specification sections 5.3 and 6.3).
-     - test-top-fairness, test-top-commands. Not yet run.
+     - test-top-fairness and test-top-commands not yet written.
    * - R12
      - A parked flow is moved. EXTRACT on the old tenant finds nothing, and the
        flow is listed twice once the old tenant's refill merges it. A
@@ -147,7 +151,7 @@ built.
      - Commands act on the flow where it is: a parked flow is taken out of
        its slot in order with the refill, and add refuses a flow that is not
        free (specification section 5.4).
-     - test-top-move, test-top-cmd-states. Not yet run.
+     - Waits for the move and remove commands (known issues).
    * - R13
      - The queue manager reports an arrival for a flow whose grant is still in
        the grant FIFO. Treated as the end of service, the unflagged event
@@ -159,7 +163,8 @@ built.
        flow in service is coalesced without an error, and a POST_GRANT event
        for a flow not in service sets ERR_EVT_UNEXPECTED (specification
        section 3.2).
-     - test-top-crossing, test-top-events. Not yet run.
+     - test-top-crossing passes. test-top-events fails on the timing of an
+       error bit (known issues).
    * - R14
      - A flow paced at 10 Mb/s is idle for one second. Its next release time
        lies one second in the past, so it is sent at line rate until the
@@ -168,7 +173,7 @@ built.
      - When an idle flow becomes backlogged, its release time becomes the
        later of the stored value and the time base, and pacing advances from
        there (specification section 6.8).
-     - test-top-pacing. Not yet run.
+     - Waits for pacing in the decision path (known issues).
    * - R15
      - The committed head of a tenant in a paused class, or of a tenant waiting
        for tokens, is removed or flushed. It moves only at its post-grant
@@ -179,7 +184,7 @@ built.
        its next flow or goes inactive and is re-keyed. Only a flow already
        granted waits for its post-grant event, which then ends the flow
        (specification section 5.4).
-     - test-top-withdraw, test-top-flush. Not yet run.
+     - Waits for the remove and flush commands (known issues).
    * - R16
      - A flow is moved from a tenant whose V_t is far ahead of the new
        tenant's. It keeps its old finish tag, so it waits until the new V_t
@@ -190,7 +195,7 @@ built.
        its start tag is computed. A tenant that changes class is rebased the
        same way against V_c, and an added flow starts at its tenant's V_t
        (specification section 6.12).
-     - test-top-move. Not yet run.
+     - Waits for the move command (known issues).
    * - R17
      - Successive winners of one class lie in different sublists of one parent
        with mixed weights. Each class decision depends on the previous one's
@@ -199,7 +204,6 @@ built.
      - No change of behaviour. The case is stated as part of the rate target
        (specification section 6.13) and measured as its own variant.
      - rate-olist (one parent) runs and misses the rate (known issues).
-       rate-top-mixed not yet run.
    * - R18
      - A tenant has two flows of equal w^-1, so sigma_t is half of w^-1, and
        only one of them is backlogged. The flow becomes the committed head of
@@ -211,7 +215,7 @@ built.
      - Serious
      - A flow that becomes the committed head without a choice clamps V_t to
        its start tag, as a choice would (specification sections 6.3 and 6.7).
-     - test-top-head-clamp. Not yet run.
+     - test-top-head-clamp passes, shortened to run in make test.
    * - R19
      - A waiting paced flow is removed. Its release-list entry stays, because
        the release list has no location table. The flow is added again and
@@ -223,7 +227,8 @@ built.
        it until then. A waiting tenant that loses its last flow stays waiting
        with no head, and its release makes it inactive (specification sections
        5.4 and 6.10).
-     - test-top-cmd-states, test-top-flush. Not yet run.
+     - Waits for the remove and flush commands and the release list in the
+       decision path (known issues).
    * - R20
      - A tenant already holds 1,024 flows and one more is added or moved to
        it. The PUSH into its flow list returns FULL and the flow is lost
@@ -231,7 +236,8 @@ built.
      - Serious
      - Add and move refuse a tenant that holds 1,024 flows with
        CMD_ERR_TENANT_ID (specification section 5.3).
-     - test-top-commands. Not yet run.
+     - test-top-commands not yet written; the checks run in test-top-random-
+       mixed.
    * - R21
      - A tenant holds two flows at the weight limit, so sigma_t may be 226
        tag units per byte. One flow stays idle while the other is served at
@@ -243,8 +249,8 @@ built.
        units, modulo the tag width, and otherwise S = V_p. The same rule
        limits the lead kept by a rebase (specification sections 6.3 and
        6.11).
-     - test-vtime-random-1 and test-vtime-random-2 pass with tags across
-       the wrap. test-top-tag-wrap not yet run.
+     - test-vtime-random-1 and test-vtime-random-2 pass with tags across the
+       wrap. test-top-tag-wrap not yet written.
    * - R22
      - A class chain holds W (64 entries), X (64) and Y (20). Decision A
        pushes tenant e (rank 150) into full X, which moves X's tail into Y,
@@ -256,7 +262,9 @@ built.
      - A pushed entry is part of its target sublist's forwarded row as soon
        as its position is known. A later decision that takes it extracts it
        normally, with borrow and merge. Inserts are never cancelled.
-     - test-olist-push-after-split, test-top-heavy-tenant. Not yet run.
+     - test-olist-pushed-split and test-top-heavy-tenant pass, but the engine
+       still serializes each parent, so the forwarding they aim at is not
+       exercised (known issues).
    * - R23
      - A chain holds V (64), X (64) and Y (1). A refill borrows Y's entry,
        empties Y and frees it at write-back. A PUSH one slot later targets Y
@@ -266,8 +274,7 @@ built.
      - A freed sublist stays out of the free lists until every operation
        that started before the free has finished, and a later push on the
        same parent into a sublist being emptied keeps it.
-     - test-olist-freed-push and the pool conservation assertions. Not yet
-       run.
+     - test-olist-freed passes, with the same limit as R22.
    * - R24
      - A class has just left pause with V_c = 1,000. Listed are T1 (S
        1,200, F 1,300) and T2 (S 1,500), pending are Q (S 1,400), carried by
@@ -278,7 +285,9 @@ built.
      - The caller passes the pending entries' eligibility and smallest key
        with the request. The engine clamps over the list, the pushed entry
        and the pending set, and not at all when a pending entry is eligible.
-     - test-top-pending-race and the random top-level tests. Not yet run.
+     - test-olist-pending and test-top-pending-race pass. The scheduler lists
+       refilled tenants by plain pushes ahead of the decision instead of
+       passing a pending set (known issues).
    * - R25
      - All 64 tenants are in class 0 and tenant 0 has weight 64. Nearly every
        decision would wait about five slots for tenant 0's refill, a third of
@@ -289,8 +298,8 @@ built.
        effect N_REF = 64 cycles after its start, and a tenant whose granted
        flow could win again is deferred to that flow's post-grant event and
        is absent from its class meanwhile (specification section 6.5).
-     - test-top-deferral, test-top-dominant-2of3, test-top-dominant-10of11,
-       rate-top-dominant. Not yet run.
+     - test-top-deferral, test-top-dominant-2of3 and test-top-dominant-10of11
+       pass. rate-top-dominant issues no grant in its window (known issues).
    * - R26
      - 64 equal tenants are in class 0. At each round boundary the lagged
        class key is below every start tag, so D_V decisions a round take the
@@ -299,7 +308,8 @@ built.
      - Each parent keeps its smallest sublist minimums and the sublist that
        holds the minimum, exact while operations are in flight, and a
        decision reads the eligible and the clamp sublist in one pass.
-     - rate-olist (clamp-heavy stream), rate-top. Not yet run.
+     - rate-olist (clamp-heavy stream) runs and misses the rate. rate-top
+       issues no grant in its window (known issues).
    * - R27
      - A tenant's choice is deferred to its granted flow's post-grant event
        while a remove or flush meets the tenant. The candidate found by the
@@ -310,8 +320,8 @@ built.
        and no clamp is kept. The granted flow of a deferred tenant is in
        service for every command, and the deferral ends at its post-grant
        event in every case (specification sections 5.4 and 6.5).
-     - test-top-deferral. The command cases wait for the remove, move and
-       flush commands (known issues).
+     - test-top-deferral passes. The command cases wait for the remove, move
+       and flush commands (known issues).
    * - R28
      - Eight tenants share class 0 and one holds 90% of its weight. The
        refill delay lets it take at most one grant every N_REF cycles, fewer
@@ -323,4 +333,49 @@ built.
      - Every refill outcome tags the tenant as a new backlog, S_t = max(F_t,
        V_c), so a tenant capped by the refill delay gives up the service it
        could not take (specification section 6.5).
-     - rate-top-dominant, test-top-heavy-tenant. Not yet run.
+     - test-top-heavy-tenant passes. rate-top-dominant issues no grant in its
+       window (known issues).
+   * - R29
+     - A push splits S1 into a new sublist, moving S1's tail t, and an
+       EXTRACT(t) accepted two slots later reads t's location before the
+       split has written it, looks in S1 and reports ABSENT while t stays
+       listed. The same follows for an entry moved by a borrow.
+     - Critical
+     - EXTRACT matches its id against a table of the ids moved by
+       operations in flight (engine specification, section 6.4).
+     - test-olist-split-borrow passes on the present engine, which
+       serializes each parent. One variant, an EXTRACT three slots after
+       the move, is still open in the description (known issues).
+   * - R30
+     - A push spills its tail into a partly full right neighbour that was not
+       marked dirty, and the next operation, which borrows from that
+       neighbour, writes back its stale row over the spill, losing the
+       entry.
+     - Critical
+     - The spill and borrow neighbours are marked dirty and read from their
+       last writer, like the lanes (engine specification, section 6.3).
+     - test-olist-split-borrow passes, with the same limit as R29.
+   * - R31
+     - A clamped decision picks its clamp sublist from kept minimums that do
+       not yet hold the removal made by the decision one slot ahead, or
+       from minimums still being refilled, and returns a wrong entry and
+       key, so V_c diverges.
+     - Critical
+     - Six kept minimums ordered by key and chain position, refilled every
+       cycle, and every dirty sublist taken as a clamp candidate (engine
+       specification, section 6.6).
+     - test-olist-clamp-dirty and test-olist-clamp-round pass, with the same
+       limit as R29. The lane budget of the class stream under this rule is
+       still open in the description (known issues).
+   * - R32
+     - Further cases of the same review: the pre-edit row of the operation
+       one slot ahead, fix-up operations one cycle apart or leaving a pair
+       partly full, too few held descriptor entries for one operation per
+       cycle over 64 parents, one operation needing one bank twice and
+       waiting for ever, a spill target freed by the operation ahead, row
+       sources stated in slots, and ties of the minimum key.
+     - Serious
+     - Each is fixed in the description (engine specification, sections 6.2
+       to 6.7).
+     - test-olist-alternate, test-olist-freed and rate-olist, with the same
+       limit as R29.

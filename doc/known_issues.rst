@@ -15,90 +15,137 @@ runs in make test and is reported there without failing the run.
 
    * - Item
      - Reason
-   * - Main path (nmt_flowtab, nmt_vtime, nmt_shaper, nmt_release, nmt_root,
-       nmt_sched, nmt_evt, nmt_ctl)
-     - Not built yet. Until these units exist, evt_ready and cpl_ready stay
-       low, gnt_valid stays low and commands are not executed.
-   * - Fairness bound for a dominant flow
-     - A flow in service cannot be chosen as its tenant's next committed head
-       (specification section 6.13). A flow that holds more than half of the
-       weight of its tenant's backlogged flows therefore falls behind its
-       fluid fair share without bound, against the requirement of one
-       maximum frame. The reference model fed to the fluid-share checker
-       shows this for weights 1:2 in a run outside the test suite. Meeting
-       the bound needs the next head length before the post-grant event, or
-       a tenant that waits for that event, and neither is in the
-       architecture.
-   * - test-top-walk-end
-     - Fails. An event and a completion offered from inside reset must be
-       taken in the first cycle after the initialization walk and set their
-       errors. The event and completion ports stay closed until the main
-       path is built.
-   * - test-top-cmdq
-     - Fails. No command result is ever posted, because commands are queued
-       but not executed until nmt_ctl is built. The queue levels, sequence
-       numbers and doorbell strobes pass.
-   * - Initialization walk
-     - The walk of the flow and tenant state belongs to units not yet in the
-       top, so the top reports the walk finished in the first cycle after
-       reset. The rule that commands queued during the walk start only after
-       it is therefore not exercised.
-   * - List engine rate on one parent
-     - Missed. Requests on a parent with an operation in flight wait for its
-       write-back, so back-to-back requests on one parent are accepted at
-       0.045 per cycle and requests spread over 64 parents at 0.39 per cycle
-       (rate-olist), against one per cycle in the engine specification and
-       one decision per slot in the block specification. Descriptor and
-       sublist forwarding with speculative choice and replay are not built,
-       so perf_replay stays zero.
-   * - List engine timing
-     - Not yet measured. The edit stage (a 64-way row mux and shift), the
-       plan stage (32-way slot muxes) and the 1,024-way parent interlock
-       lookup may not fit one 425 MHz cycle.
-   * - List engine build time
-     - The unit testbench of the engine is compiled at -O1, because its wide
-       rows give generated functions that take several times longer to
-       compile at -O2.
-   * - Location table after reset
-     - The location table of the engine is not cleared by the
-       initialization walk. A stale location still gives ABSENT after the
-       row check, but in a four-state or gate-level simulation an EXTRACT of
-       an id not pushed since reset reads an unknown location.
+   * - Decision rate
+     - Missed. nmt_sched applies the inputs and decisions one at a time in
+       the order of specification section 7.2, which makes it exact by
+       construction but issues about one decision every 126 cycles (0.016
+       grants per slot, measured by test-top-heavy-tenant with 32 backlogged
+       tenants in one class) against one per slot. The decision pipeline of
+       architecture section 4.4 is not built: decisions do not overlap, a
+       refill does not run beside later decisions, the class pending set is
+       not carried by the class PUSH_DEQ (refilled tenants are listed by
+       plain PUSHes ahead of the decision), and events are not classified
+       ahead of their visibility cycle. One attempt at overlapping refills
+       was written but not verified and did not land.
+   * - Event bursts hold decisions
+     - A decision is issued only when every input visible before it has been
+       applied. A new backlog costs the sequencer 12 to 20 cycles, so a burst
+       of one event per cycle for hundreds of flows fills the event queue,
+       holds evt_ready low and holds every decision until the burst is
+       applied (about 50,000 to 80,000 cycles for 4,096 flows). rate-top
+       therefore issues no grant in its 20,000-cycle window in any of its
+       three variants, and each variant fails on its own check that the
+       window holds a grant.
+   * - Event errors after the visibility cycle
+     - The error bit and CNT_DROPPED of a dropped event change when the
+       sequencer applies the event, which is later than its visibility cycle
+       (specification section 3.2) whenever a decision or refill is in
+       progress. test-top-events shows it for a post-grant event with a bad
+       length.
+   * - test-top-reset-traffic
+     - Fails on checks of its own: it expects CMD_OK for flow adds that break
+       the sigma rule (the block answers CMD_ERR_SIGMA), a full 32-bit read
+       back of a register with reserved bits, and a granted flow still
+       waiting for its post-grant event at the reset, which the slow decision
+       rate does not produce. The scoreboard found no grant that differs from
+       the model. The test's configuration and expectations are to be
+       corrected.
+   * - test-top-visibility
+     - Fails. The serial scheduler never issued a decision in the cycles
+       needed to place an event one cycle before, in and after a decision, or
+       an add-flow effect just after an event, so the test's required offsets
+       are not reached, and one of its own expectations of a refill outcome
+       differs from the observed grant while the scoreboard, checking every
+       grant against the model, found no mismatch. Not yet reduced.
    * - Release list in the decision path
      - nmt_release is built with its group buffers and two-stage selector and
        passes its unit tests on a model of the list engine that keeps the
-       engine specification (test-release-*), but it is not yet instanced in
-       nmt_top. Paced flows and shaped tenants are therefore not scheduled,
-       and the top-level tests run with pacing and shaping off.
+       engine specification (the test-release targets), but it is not yet instanced in
+       nmt_top. Paced flows and shaped tenants are therefore not scheduled:
+       the pacing time is not advanced at a grant, the token bucket is not
+       filled at a tenant activation, and a paced flow that is not due or a
+       tenant with negative tokens stops the simulation on an assertion. The
+       top-level tests run with pacing and shaping off.
+   * - Commands not built
+     - CMD_REMOVE_FLOW, CMD_MOVE_FLOW, CMD_SET_FLOW_WEIGHT, CMD_SET_FLOW_RATE,
+       CMD_SET_TENANT_WEIGHT, CMD_SET_TENANT_RATE and CMD_FLUSH_TENANT run
+       every check of specification section 5.3, and when they would pass
+       them they complete with CMD_ERR_OPCODE and change nothing. A
+       configure tenant that changes a configured tenant's class stops the
+       simulation on an assertion, because the class rebase is not built.
+       The withdrawal, move and flush cases of the design review (R12, R15,
+       R16, R19, R27) are therefore not exercised.
    * - test-release-engine-group, test-release-engine-tenant
      - Fail. With the list engine RTL, releases of a burst of one group (1,024
        flows, or 64 tenants, due in one ns) fall behind their visibility
        cycles after the 16 buffered entries, because the engine accepts
-       requests on one parent at about 0.045 per cycle and the unit needs a
-       DEQ_HEAD answered within 26 cycles. The same bursts pass on the engine
-       model (test-release-group, test-release-tenant). The release order is
-       never wrong, only late.
+       requests on one parent at about 0.03 to 0.05 per cycle and the unit
+       needs a DEQ_HEAD answered within 26 cycles. The same bursts pass on the
+       engine model (test-release-group, test-release-tenant). The release
+       order is never wrong, only late.
+   * - Release list timing and size
+     - Not measured. make synth-unit-release (the unit without the list
+       engine, reduced size) did not finish in this landing. The push path
+       starts at the input ports and may not fit one 425 MHz cycle, and the
+       group buffers are estimated at about 110,000 flops at the full size.
+   * - List engine rate
+     - Missed. Operations on one parent still run one at a time, about 21
+       cycles apart (make rate-olist): 0.031 operations per cycle for the
+       mixed-weight stream and 0.048 for the clamp-heavy stream on one parent
+       against 0.5, and 0.383 over 64 parents against 1.0. The pipeline of
+       the Normanton-TM Ordered-List Engine specification, section 6, with
+       descriptor forwarding, dirty sublists, compare lanes, kept minimums,
+       sorted key arrays and fix-up operations, is described but not built
+       (section 7 lists it by mechanism). Three faults found by review of that
+       description (an EXTRACT three slots after a move, the lane budget of
+       the class stream and a third clean row in one PUSH_DEQ) are still
+       open in it.
+   * - List engine size
+     - Missed after two attempts. The reduced flow-list instance synthesizes
+       to 525,297 cells with 66,799 flip-flops and 352 RAM macros
+       (synth-unit-olist, second attempt; its timing report did not finish)
+       against 250,000 cells. The first attempt gave 656,890 cells with worst
+       slack +62.8 ps, and the engine before this work 770,304 cells. The
+       pushed-id bits that let EXTRACT answer ABSENT for an id never pushed
+       are one flop per id, 65,536 in the full flow list.
+   * - List engine latency and the root
+     - The engine specification allows a response up to 256 cycles after
+       its request, but the root takes a decision's length N_VIS - 2 cycles
+       after the decision, and the tenant list answers in about 21 cycles.
+       The margin is checked by an assertion in the root checker. The
+       scheduler also relies on an idle engine accepting the class request
+       in its decision cycle, which the engine specification does not
+       promise; an assertion checks it.
+   * - Fairness with intermittent queues
+     - The model-only random test (test-model-random) found 2 of 40 seeds in
+       which a flow led its fluid share by up to 675 bytes more than one
+       maximum frame, with mixed weights and queues that empty and refill.
+       The three seeds in make test pass. Whether the deferral rule of
+       specification section 6.5 holds the bound in every case has not been
+       settled.
+   * - Scheduler file size
+     - nmt_sched.sv holds about 1,200 lines and is not yet split.
    * - Class-key lag storage
      - nmt_vtime keeps D_V + 1 class virtual times of 64 bits per class in
        flops (about 8,700 flops at D_V = 16).
-   * - List engine size
-     - The reduced flow-list instance synthesizes to 770,304 cells with
-       122,964 flip-flops (synth-unit-olist), mostly pipeline copies of whole
-       descriptor and sublist rows. With three instances the reduced build
-       would pass a million cells, so pnr-unit-olist is not run and make pnr
-       cannot yet hold the engine.
-   * - List engine ready outputs
-     - dec_ready, mnt_ready and the performance outputs are combinational
-       from the request parent through about 20 cells (synth-unit-olist).
-       They meet timing in the unit build but will add to the requester's
-       path at the top.
+   * - Build time of the large testbenches
+     - The engine and top-level testbenches are compiled at -O1, because the
+       wide rows give generated functions that take several times longer to
+       compile at -O2.
+   * - Mutant table
+     - The table holds 29 rows. Rows m002, m006, m036 and m038 left it because
+       their lines are gone. The shares of nmt_sched, nmt_evt and nmt_ctl are
+       not yet in the table, because their only tests are top-level tests,
+       and a top-level mutant run rebuilds the whole top testbench.
+       m011 and m017 are waived as equivalent, with reasons in
+       dv/mutants/waivers.tsv, and m021 is proved equivalent by eqy in every
+       make mutants run.
    * - Gate-level test
      - Not written. The routed netlist of make pnr has not been simulated
        from unknown state in Icarus.
+   * - Layout of the main path
+     - make pnr has not been run on a build that holds the main path.
    * - Formal and coverage
      - Not yet in the flow. The list invariants are checked by concurrent
        assertions in simulation only, and no SymbiYosys proof or coverage
        target exists.
-   * - Mutant m011 and m017
-     - Waived as equivalent, with reasons in dv/mutants/waivers.tsv. m021 is
-       proved equivalent by eqy in every make mutants run.

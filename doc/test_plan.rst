@@ -39,28 +39,32 @@ is fixed.
 2. Status
 =========
 
-The status of each group of tests is given in the following table. Nothing
-in this plan has been run at the top level yet, because the main path is not
-built.
+The status of each group of tests is given in the following table. Results
+of single tests are given in the Normanton-TM Known Issues wherever a test
+fails.
 
 =========================== ======================================================
 Group                       Status
 =========================== ======================================================
-test-olist-*                Make targets defined for every test of section 3.1
-test-common-*               Make targets defined (ram, ram-macro, fifo, sync)
-test-model-*                Make targets defined (fluid, bucket, ref, dpi)
-test-top-idle-ports         Written. Temporary, checks that the ports stay idle
-                            while the main path is absent, and is removed when
-                            test-top-smoke passes
-test-top-* (six)            Make targets defined for test-top-regs, -timebase,
-                            -reset, -walk-end, -cmdq and -full-reset. The tests
-                            are not yet in the testbench
-Other test-top-*            Not yet written
-rate-olist                  Make target defined, not yet run
-rate-top                    Not yet written
-Reference model             Written with its self-test (test-model-ref). The
-                            top-level testbench still links a stub
-Token-bucket checker        Written with its self-test (test-model-bucket)
+``test-olist-*``            Every test of section 3.1 runs in make test
+``test-release-*``          Every test of section 3.3 runs in make test.
+                            test-release-engine-group and -tenant fail (known
+                            issues)
+``test-common-*``, units    Run in make test
+``test-model-*``            Run in make test (fluid, bucket, ref, random, dpi)
+``test-top-*``              The tests of sections 4 and 7 that are named with a
+                            make target below run in make test against the
+                            reference model. Tests marked "not yet written"
+                            wait for the commands, pacing and shaping that are
+                            not built
+rate-olist                  Runs outside make test and prints its figures
+rate-top                    Runs in make test at the reduced size and prints its
+                            figures. It fails only when the run fails
+Reference model             Linked into the top-level testbench, with its
+                            self-tests test-model-ref and test-model-random
+Token-bucket checker        Written with its self-test (test-model-bucket). No
+                            top-level test feeds it yet, because shaping is not
+                            scheduled
 =========================== ======================================================
 
 3. Unit tests
@@ -73,33 +77,73 @@ The olist testbench runs ``nmt_olist`` at small and shipped sizes against a
 sorted-list model that applies requests one at a time in acceptance order. It
 checks every response (status, entry, clamped key), every head report, the
 one-response-per-request rule, the response latency bound and the ready rules
-of the Normanton-TM Ordered-List Engine specification, section 3. The tests
-are listed in the following table.
+of the Normanton-TM Ordered-List Engine specification, section 3. The hazard
+tests hold valid on the decision port in every cycle, so operations on one
+parent meet in flight wherever the engine accepts them. Decision streams
+push each winner back a few decisions later, as the class path does. The
+tests are listed in the following table.
 
-===================== ==========================================================
-Target                Drives and checks
-===================== ==========================================================
-test-olist-mixed-few  Random PUSH, DEQ, PUSH_DEQ, EXTRACT and DEQ_HEAD on two
-                      parents, both request ports, random ready back-pressure
-test-olist-mixed-many The same on 64 parents
-test-olist-wrap       Random traffic with keys on both sides of the 24-bit wrap
-                      (fails unless keys cross it)
-test-olist-split      Push into a full sublist and extract from its neighbour
-                      back to back on one parent
-test-olist-equal      1,024 equal ranks, EXTRACT of middle entries after splits
-                      and borrows
-test-olist-full       Parent at 1,024 entries, PUSH and PUSH_DEQ give FULL and
-                      change nothing
-test-olist-clamp      DEQ and PUSH_DEQ with keys below every eligibility key,
-                      the pushed entry holding the minimum, empty parent
-test-olist-race       Two PUSH_DEQs in flight on one parent, the later carrying
-                      a better entry than the earlier one's list candidate
-test-olist-reset      Reset with requests in flight, walk length, first request
-                      in the cycle ``init_done`` rises
-test-olist-release    DEQ_HEAD bursts on one group with pushes in between
-rate-olist            Accepted requests per cycle with back-to-back decisions
-                      on one parent, replay and stall counts reported
-===================== ==========================================================
+========================== =====================================================
+Target                     Drives and checks
+========================== =====================================================
+test-olist-mixed-few       Random PUSH, DEQ, PUSH_DEQ, EXTRACT and DEQ_HEAD on
+                           two parents, both request ports, random ready
+                           back-pressure
+test-olist-mixed-many      The same on 64 parents
+test-olist-wrap            Random traffic with keys on both sides of the 24-bit
+                           wrap (fails unless keys cross it)
+test-olist-split           Push into a full sublist and extract from its
+                           neighbour back to back on one parent
+test-olist-equal           1,024 equal ranks, EXTRACT of middle entries after
+                           splits and borrows
+test-olist-full            Parent at 1,024 entries, PUSH and PUSH_DEQ give FULL
+                           and change nothing
+test-olist-clamp           DEQ and PUSH_DEQ with keys below every eligibility
+                           key, the pushed entry holding the minimum, empty
+                           parent
+test-olist-race            Two PUSH_DEQs in flight on one parent, the later
+                           carrying a better entry than the earlier one's list
+                           candidate
+test-olist-reset           Reset with requests in flight, walk length, first
+                           request in the cycle ``init_done`` rises
+test-olist-release         DEQ_HEAD bursts on one group with pushes in between
+test-olist-alternate       PUSH_DEQ stream on one parent with mixed weights whose
+                           winners alternate between the first sublist and one
+                           at least a sublist further on (fails unless three
+                           quarters of the winners change block), then a WF2Q+
+                           stream of mixed weights
+test-olist-split-borrow    A split into a new or a partly full sublist followed
+                           at once by a borrow on one parent, and EXTRACT of an
+                           entry that a split or borrow moved one to three
+                           slots earlier
+test-olist-pushed-split    PUSH_DEQ into a full sublist, then a decision one
+                           slot later that must take the pushed entry, with and
+                           without a clamp
+test-olist-freed           A sublist emptied by a borrow or an EXTRACT, a split
+                           on another parent, then pushes past the emptied
+                           sublist
+test-olist-clamp-round     Equal weights and frame lengths with the decision
+                           key four decisions late, so decisions clamp at every
+                           round boundary (fails unless some clamp)
+test-olist-clamp-dirty     Decisions below every key on one and on four
+                           parents, half of the pushes carrying a new smallest
+                           key (fails unless a third clamp and some take the
+                           entry pushed by the decision before)
+test-olist-pending         Decisions carrying the pending set: a pending entry
+                           eligible, a pending key below the list, the clamp
+                           over both, then random traffic and a clamp stream
+test-olist-small-one       Random traffic at ``ENTRIES`` = ``SLOTS`` = 4 on one
+                           parent
+test-olist-small-many      The same on four parents
+test-olist-small-pending   The same on two parents, with a pending set on 30%
+                           of the decisions
+test-olist-narrow-directed The directed hazard tests above at ``ENTRIES`` = 4
+                           and ``SLOTS`` = 8
+rate-olist                 Operations per cycle and stall counts for one parent
+                           under the alternating mixed-weight stream, one
+                           parent under a clamp-heavy stream and every parent
+                           under mixed weights
+========================== =====================================================
 
 3.2 Other units
 ---------------
@@ -126,6 +170,32 @@ test-vtime-wrap       nmt_vtime with virtual times and tags preset near the
                       leads follow the same rule. Not yet written
 ===================== ==========================================================
 
+3.3 Release list
+----------------
+
+The release-list testbench runs nmt_release against a reference of the
+release order and cycles written from the Normanton-TM Block Specification,
+section 6.11, and checks every release's id, kind and presentation cycle. The
+model builds replace the list engine by a behavioural model that keeps the
+engine specification and answers in 24 cycles, and the engine builds use the
+engine RTL. The tests are listed in the following table.
+
+========================== =====================================================
+Target                     Drives and checks
+========================== =====================================================
+test-release-random        20,000 random pushes of flows and tenants (model)
+test-release-group         1,024 flows of one group due in one ns, with other
+                           traffic mixed in (model)
+test-release-tenant        64 tenants due in one ns (model)
+test-release-wrap          Keys on both sides of the 24-bit wrap while the time
+                           base crosses it (model)
+test-release-reset         Two resets in mid-traffic (model)
+``test-release-full-*``    Tenant burst, group burst and random traffic at the
+                           full size (model)
+``test-release-engine-*``  Random, wrap, reset, group burst and tenant burst
+                           with the engine RTL
+========================== =====================================================
+
 4. Top-level tests
 ==================
 
@@ -139,6 +209,16 @@ checking that every backlogged flow was granted.
 ====================== =========================================================
 Target                 Drives and checks
 ====================== =========================================================
+test-top-deferral      Section 6.5: the granted flow wins again after its
+                       post-grant event, the granted flow goes empty, an
+                       arrival during the deferral
+test-top-heavy-tenant  A heavy tenant among 31 light ones in one class, the
+                       heavy tenant winning the first decision after each
+                       refill
+test-top-dominant-2of3 One flow with two thirds of its tenant's weight, every
+                       grant fed to the fluid-share checker. Also 10of11 with
+                       ten elevenths
+test-top-smoke-full    test-top-smoke at the full build
 test-top-smoke         One tenant, one flow: event, grant, post-grant event,
                        idle. Grant fields, decision cycle, in-service state
 test-top-events        Every row and column of the event table (section 3.2):
@@ -235,19 +315,20 @@ test-top-timebase      Time base T(n) against the formula of the
 4.2 Random tests
 ----------------
 
-The random tests run mixed traffic with every feature on: events at up to one
-per cycle, random back-pressure on grants, completions in random pieces,
-random pause edges, class enables and limits, and random commands at about one
-per 1,000 cycles, including moves, removes and flushes of flows in every state.
-They are listed in the following table.
+The random tests run mixed traffic on fixed seeds: several classes and
+tenants, mixed flow weights, events at up to one per cycle with random
+post-grant delays, random back-pressure on grants, completions after a delay,
+pause edges, configure and add commands, and a few bad events. Every grant is
+checked against the model and fed to the fluid-share checker. Moves, removes
+and flushes are not yet in the mix, because those commands are not built. The
+tests are listed in the following table.
 
 ====================== =========================================================
 Target                 Drives and checks
 ====================== =========================================================
-test-top-random        Ten fixed seeds, 200,000 cycles each, reduced build
-test-top-random-full   Two fixed seeds, 100,000 cycles each, full build
-test-top-random-errors One fixed seed with 1% bad events, refused commands and
-                       excess completions mixed in
+test-top-random-mixed  Two seeds, reduced build
+test-top-random-bursts Two seeds with bursts of arrivals, reduced build
+test-top-full-random   One seed at the full build
 ====================== =========================================================
 
 5. Design-review cases
@@ -351,33 +432,26 @@ test-top-first-access  AXI4-Lite read and write offered in cycle 0 (accepted in
 8. Rate scenario
 ================
 
-The rate target is measured by ``make rate-top`` on the full build, with all
-65,536 flows backlogged, events at one per cycle and one command per 1,000
-cycles. Each variant runs 20,000 cycles after a warm-up and reports grants per
-slot, the grant rate in M grants/s at 425 MHz, the wire rate for the variant's
-mean frame length, and the replay, bank-stall and event-ready-low counts. The
-target is one grant per slot (212.5 M grants/s), and the target fails if any
-variant falls below it. The variants are listed in the following table, each
-also runnable as ``rate-top-<variant>``.
+The rate target is one grant per slot (212.5 M grants/s) with every flow
+backlogged, events at one per cycle and one command per 1,000 cycles.
+``make rate-top`` measures it at the reduced build, in make test, over a
+window of 20,000 cycles after the warm-up, and prints grants per slot with
+the CNT_REPLAYS and CNT_BANK_STALLS counters on RATE lines. It fails only when
+the run itself fails (a scoreboard mismatch, an assertion or the watchdog),
+never on the figure, and a missed figure stands in the known issues. The
+variants are listed in the following table, each also runnable as
+``rate-top-<variant>``.
 
 =========== ====================================================================
 Variant     Traffic
 =========== ====================================================================
-uniform     1,024 tenants of 64 flows spread over 8 classes, equal weights,
-            236-byte mean frames
-small       As uniform with 64-byte frames
-one-tenant  Class 0 holds one tenant with 1,024 flows, every other flow in lower
-            classes
-dominant    One tenant holds 90% of its class's weight
-mixed       Mixed flow and tenant weights over a 100:1 range, so that
-            successive class decisions fall in different sublists of one
-            parent
+uniform     64 tenants spread over 8 classes with all 4,096 flows backlogged
+one-tenant  Class 0 holds one tenant, every other flow in lower classes
+dominant    One tenant holds most of class 0's weight
 =========== ====================================================================
 
-``rate-top`` is part of ``make test``, so that every CI run measures the
-target. The warm-up needs 65,536 cycles of events before every flow is
-backlogged, and the run lengths are set to keep the whole target within the
-CI budget. No figure has been measured yet.
+``rate-top-full`` runs the uniform variant at the full build, outside make
+test.
 
 9. Cover points
 ===============

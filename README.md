@@ -20,55 +20,64 @@ buckets, at one grant every two cycles of a 425 MHz clock.
 
 ## Status
 
-The block is under construction. The table below lists the units and where
-each one stands. The top level (`rtl/nmt_top.sv`) carries the final ports and
-instances the units that are finished; the event, grant and completion ports
-accept nothing until the main path is in place. `doc/known_issues.rst` lists
-every feature not yet built, every failing test and every missed target.
+The block is under construction. Events, commands and completions enter
+through `rtl/nmt_top.sv` and grants leave it at both build sizes, checked
+grant by grant against the C reference model by the top-level tests. The main
+path is exact but slow: the scheduler applies inputs and decisions one at a
+time. `doc/known_issues.rst` lists every feature not yet built, every failing
+test and every missed target.
 
 | Unit | State |
 |---|---|
-| nmt_olist, nmt_pool | Built, own testbench against a C sorted-list model |
-| nmt_csr | Built, in the top, unit test and top-level register tests |
+| nmt_evt, nmt_sched | Built, in the top, serial scheduler (no decision pipeline yet) |
+| nmt_ctl | Built, in the top; configure tenant and add flow have effects, the other commands are refused |
+| nmt_olist, nmt_pool | Built, in the top as flow and tenant lists, own testbench against a C sorted-list model; one operation at a time per parent |
+| nmt_release | Built, own testbench; not yet in the top, so pacing and shaping are not scheduled |
+| nmt_csr, nmt_root, nmt_flowtab, nmt_vtime, nmt_shaper | Built, in the top, unit tests |
 | nmt_ram_1r1w, nmt_fifo, nmt_sync | Built, unit tests |
-| nmt_root, nmt_vtime, nmt_shaper, nmt_flowtab | Built on their own with unit tests, not yet in the top |
-| nmt_release, nmt_sched, nmt_evt, nmt_ctl | Not built |
 
 ## Features
 
+- Three-level hierarchy: strict priority over eight classes with pause,
+  class shaping and in-flight limits, WF2Q+ over tenants and over flows with
+  the clamp, the lagged class key and one committed head per tenant, and the
+  refill and deferral rules of the block specification.
 - Ordered-list engine with 64-entry sorted sublists, 32-slot descriptor rows
-  with exact summaries, wrap-safe 24-bit keys, PUSH, DEQ with the clamp,
-  PUSH_DEQ, EXTRACT through a location table and DEQ_HEAD, one request
-  accepted per cycle.
+  with exact summaries, wrap-safe 24-bit keys, PUSH, DEQ with the clamp over
+  an optional pending set, PUSH_DEQ, EXTRACT through a location table and
+  DEQ_HEAD.
+- Release list with per-group buffers and a two-stage group-head selector.
 - AXI4-Lite register file with the 64.16 ns time base, slew without step,
-  class configuration, command and result queues, error status with
-  interrupt, and counters.
+  class configuration, command and result queues with exact effect cycles,
+  command checks (weight limit, sigma rule, rate ranges), error status with
+  interrupt, counters and the starvation alarm.
 - C reference model of the whole hierarchy and independent fluid-share and
   token-bucket checkers, called over DPI-C.
 
 ## Measured results
 
 The results below were measured by the make target named in each row. The
-rate targets of the specification are one request per cycle for the list
-engine and one grant per slot for the block; the block figure cannot be
-measured until the main path is built.
+rate targets of the specification are one operation per slot on one parent
+and one per cycle over many parents for the list engine, and one grant per
+slot for the block.
 
 | Figure | Target | Result |
 |---|---|---|
-| List-engine requests per cycle, one parent | `make rate-olist` | 0.045 (8,000 in 176,843 cycles; 0 replays, 841 bank stalls, 168,842 hazard stalls), target missed |
-| List-engine requests per cycle, 64 parents | `make rate-olist` | 0.390 (8,000 in 20,524 cycles; 0 replays, 64 bank stalls, 14,885 hazard stalls), target missed |
-| Full top (register file, root), slow corner after synthesis | `make synth` | 14,682 cells, worst setup slack +710.0 ps at 425 MHz |
+| Block grants per slot, 4,096 flows over 64 tenants | `make rate-top` | 0 grants in the 20,000-cycle window of each variant (uniform, one tenant, dominant), target missed |
+| Block decision spacing, 32 backlogged tenants in one class | `make test-top-heavy-tenant` | about one decision every 126 cycles (0.016 grants per slot) |
+| List-engine operations per cycle, one parent, mixed weights | `make rate-olist` | 0.031, target 0.5 missed |
+| List-engine operations per cycle, one parent, clamp-heavy | `make rate-olist` | 0.048, target 0.5 missed |
+| List-engine operations per cycle, 64 parents | `make rate-olist` | 0.383, target 1.0 missed |
+| Reduced flow-list engine after synthesis | `make synth-unit-olist` | 525,297 cells, 66,799 flops, 352 macros (timing not reported), target 250,000 cells missed |
 | Register file, slow corner after synthesis | `make synth-unit-csr` | 33,813 cells, +714.0 ps |
-| Reduced flow-list engine, slow corner after synthesis | `make synth-unit-olist` | 770,304 cells, 320 macros, +121.1 ps |
 | Tag unit (64 tenants), slow corner after synthesis | `make synth-unit-vtime` | 65,191 cells, +668 ps |
 | Shaper unit (64 tenants), slow corner after synthesis | `make synth-unit-shaper` | 53,412 cells, +837 ps |
-| Reduced build layout (register file and root) | `make pnr` | 14,533 cells, all nets routed, 0 DRC, setup +532.7 / +750.5 ps and hold +79.6 / +32.8 ps at the slow / fast corner |
-| Planted faults | `make mutants` | 30 rows: 27 killed, 1 proved equivalent by eqy, 2 waived as equivalent |
+| Planted faults | `make mutants` | MUTANT_RESULT |
 
-`make pnr` lays out the whole reduced build (4,096 flows, 64 tenants) from
-one configuration and constraint file. It holds only the units that are in
-the top so far; the list engine is too large to lay out yet (see the known
-issues).
+`make synth` and `make pnr` were last run on a build whose top held only the
+register file and the root (14,682 cells after synthesis, and a routed layout
+with no violation at both corners). They have not been run on the build that
+holds the main path.
 
 ## Build and test
 
