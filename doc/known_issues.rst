@@ -139,7 +139,9 @@ runs in make test and is reported there without failing the run.
        and a top-level mutant run rebuilds the whole top testbench.
        m011 and m017 are waived as equivalent, with reasons in
        dv/mutants/waivers.tsv, and m021 is proved equivalent by eqy in every
-       make mutants run.
+       make mutants run. The waiver of m011 was written for the engine before
+       its stages were reworked, and its reason has not been checked again
+       against the new stages.
    * - Gate-level test
      - Not written. The routed netlist of make pnr has not been simulated
        from unknown state in Icarus.

@@ -72,7 +72,7 @@ slot for the block.
 | Register file, slow corner after synthesis | `make synth-unit-csr` | 33,813 cells, +714.0 ps |
 | Tag unit (64 tenants), slow corner after synthesis | `make synth-unit-vtime` | 65,191 cells, +668 ps |
 | Shaper unit (64 tenants), slow corner after synthesis | `make synth-unit-shaper` | 53,412 cells, +837 ps |
-| Planted faults | `make mutants` | MUTANT_RESULT |
+| Planted faults | `make mutants` | 29 rows: 26 killed, 1 proved equivalent by eqy, 2 waived as equivalent |
 
 `make synth` and `make pnr` were last run on a build whose top held only the
 register file and the root (14,682 cells after synthesis, and a routed layout
