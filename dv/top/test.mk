@@ -16,7 +16,8 @@ TOP_MODEL_CFLAGS ?= -I$(CURDIR)/dv/model
 # shows up as a failure rather than as a lucky zero.
 # The wide list rows give very large generated functions, which take several
 # times longer to compile at -O2 than at -O1 for little run time.
-TOP_VFLAGS     := --binary --build-jobs $(shell nproc) --timing --assert --timescale 1ps/1ps \
+TOP_JOBS       ?= $(shell nproc)
+TOP_VFLAGS     := --binary --build-jobs $(TOP_JOBS) --timing --assert --timescale 1ps/1ps \
                   --x-assign unique --x-initial unique -Wno-fatal \
                   -CFLAGS "-O1 $(TOP_MODEL_CFLAGS)" \
                   -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1" --top-module nmt_top_tb -o Vnmt_top_tb
