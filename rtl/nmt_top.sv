@@ -66,9 +66,10 @@ module nmt_top
   logic sched_init_done;
   logic flowtab_init_done;
   logic ctl_init_done;
+  logic evt_init_done;
   logic init_done;
 
-  assign init_done = sched_init_done && flowtab_init_done && ctl_init_done;
+  assign init_done = sched_init_done && flowtab_init_done && ctl_init_done && evt_init_done;
 
   // --------------------------------------------------------------------------
   // Register port
@@ -189,57 +190,62 @@ module nmt_top
   // --------------------------------------------------------------------------
   // Events, grants and completions
   // --------------------------------------------------------------------------
-  nmt_evt u_evt (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .init_done(init_done),
-      .evt_valid(evt_valid),
-      .evt_ready(evt_ready),
-      .evt_flow (evt_flow),
-      .evt_len  (evt_len),
-      .evt_flags(evt_flags),
-      .gnt_valid(gnt_valid),
-      .gnt_ready(gnt_ready),
-      .gnt_flow (gnt_flow),
-      .gnt_class(gnt_class),
-      .gnt_len  (gnt_len),
-      .gnt_time (gnt_time),
-      .cpl_valid(cpl_valid),
-      .cpl_ready(cpl_ready),
-      .cpl_class(cpl_class),
-      .cpl_bytes(cpl_bytes),
-      .sched    (evt_bus.evt),
-      .root     (root_bus.evt)
+  logic [ERR_W-1:0] evt_errors;
+
+  nmt_evt #(
+      .NUM_FLOWS(NUM_FLOWS)
+  ) u_evt (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .init_done    (init_done),
+      .walk_done    (evt_init_done),
+      .evt_valid    (evt_valid),
+      .evt_ready    (evt_ready),
+      .evt_flow     (evt_flow),
+      .evt_len      (evt_len),
+      .evt_flags    (evt_flags),
+      .gnt_valid    (gnt_valid),
+      .gnt_ready    (gnt_ready),
+      .gnt_flow     (gnt_flow),
+      .gnt_class    (gnt_class),
+      .gnt_len      (gnt_len),
+      .gnt_time     (gnt_time),
+      .cpl_valid    (cpl_valid),
+      .cpl_ready    (cpl_ready),
+      .cpl_class    (cpl_class),
+      .cpl_bytes    (cpl_bytes),
+      .time_now     (csr_bus.time_now),
+      .sched        (evt_bus.evt),
+      .ctl          (ctl_bus.monitor),
+      .root         (root_bus.evt),
+      .error_event  (evt_errors),
+      .event_dropped(csr_bus.event_dropped)
   );
 
   // --------------------------------------------------------------------------
   // Scheduler
   // --------------------------------------------------------------------------
-  logic [ERR_W-1:0] sched_errors;
-
   nmt_sched #(
       .NUM_FLOWS  (NUM_FLOWS),
       .NUM_TENANTS(NUM_TENANTS)
   ) u_sched (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .evq          (evt_bus.sched),
-      .root         (root_bus.sched),
-      .ctl          (ctl_bus.sched),
-      .regs         (csr_bus.monitor),
-      .ft_evt       (ft_evt_bus.client),
-      .ft_sched     (ft_sched_bus.client),
-      .ft_cmd       (ft_cmd_bus.client),
-      .vt           (vtime_bus.client),
-      .sh           (shaper_bus.client),
-      .flows        (flow_list.client),
-      .tenants      (tenant_list.client),
-      .init_done    (sched_init_done),
-      .error_event  (sched_errors),
-      .event_dropped(csr_bus.event_dropped),
-      .grant        (csr_bus.grant),
-      .grant_class  (csr_bus.grant_class),
-      .grant_len    (csr_bus.grant_len)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .evq        (evt_bus.sched),
+      .root       (root_bus.sched),
+      .ctl        (ctl_bus.sched),
+      .regs       (csr_bus.monitor),
+      .ft_evt     (ft_evt_bus.client),
+      .ft_sched   (ft_sched_bus.client),
+      .ft_cmd     (ft_cmd_bus.client),
+      .vt         (vtime_bus.client),
+      .sh         (shaper_bus.client),
+      .flows      (flow_list.client),
+      .tenants    (tenant_list.client),
+      .init_done  (sched_init_done),
+      .grant      (csr_bus.grant),
+      .grant_class(csr_bus.grant_class),
+      .grant_len  (csr_bus.grant_len)
   );
 
   // --------------------------------------------------------------------------
@@ -330,7 +336,7 @@ module nmt_top
   assign csr_bus.bank_stall = {1'b0, tenant_list.perf_bank_stall, flow_list.perf_bank_stall};
 
   always_comb begin
-    csr_bus.error_event                    = sched_errors | ctl_errors;
+    csr_bus.error_event                    = evt_errors | ctl_errors;
     csr_bus.error_event[ERR_CPL_UNDERFLOW] = root_bus.cpl_underflow;
   end
 

@@ -4,27 +4,38 @@
 module nmt_evt_chk
   import nmt_pkg::*;
 #(
-    parameter int unsigned EVENT_DEPTH = 32,
-    parameter int unsigned GRANT_DEPTH = 8
+    parameter int unsigned JOB_DEPTH   = 32,
+    parameter int unsigned GRANT_DEPTH = 8,
+    parameter int unsigned COUNT_W     = 6
 ) (
     input logic clk,
     input logic rst_n,
     input logic init_done,
+    input logic walk_done,
 
-    input logic                               evt_valid,
-    input logic                               evt_ready,
-    input logic   [$clog2(EVENT_DEPTH+1)-1:0] event_level,
-    input logic                               event_full,
-    input logic                               event_empty,
-    input logic                               grant_push,
-    input logic                               grant_in_ready,
-    input logic   [$clog2(GRANT_DEPTH+1)-1:0] grant_level,
-    input logic                               grant_full,
-    input logic                               grant_empty,
-    input logic                               gnt_valid,
-    input logic                               gnt_ready,
-    input grant_t                             grant_head,
-    input logic                               cpl_ready
+    input logic                                 evt_valid,
+    input logic                                 evt_ready,
+    input logic                                 event_due,
+    input logic                                 command_taken,
+    input logic     [              COUNT_W-1:0] pending,
+    input logic     [              COUNT_W-1:0] job_free,
+    input logic     [  $clog2(JOB_DEPTH+1)-1:0] job_level,
+    input logic                                 job_empty,
+    input logic                                 job_full,
+    input logic                                 job_push,
+    input logic                                 job_in_ready,
+    input logic                                 job_arriving,
+    input logic     [                ERR_W-1:0] error_event,
+    input logic                                 grant_push,
+    input flow_id_t                             grant_flow,
+    input logic                                 grant_in_ready,
+    input logic     [$clog2(GRANT_DEPTH+1)-1:0] grant_level,
+    input logic                                 grant_full,
+    input logic                                 grant_empty,
+    input logic                                 gnt_valid,
+    input logic                                 gnt_ready,
+    input grant_t                               grant_head,
+    input logic                                 cpl_ready
 );
 
   // --------------------------------------------------------------------------
@@ -34,13 +45,74 @@ module nmt_evt_chk
   assert property (@(posedge clk) !init_done |-> !evt_ready && !cpl_ready)
   else $error("event or completion port open during reset or the walk");
 
-  a_ready_not_full :
-  assert property (@(posedge clk) disable iff (!rst_n) init_done |-> evt_ready == !event_full)
-  else $error("evt_ready low with room in the event queue");
+  a_table_walk :
+  assert property (@(posedge clk) disable iff (!rst_n) !walk_done |-> !(evt_valid && evt_ready) &&
+      !grant_push && !command_taken)
+  else $error("event, grant or command effect during the event table walk");
 
-  a_event_level :
-  assert property (@(posedge clk) disable iff (!rst_n) event_empty == (event_level == '0))
-  else $error("event queue level and empty flag disagree");
+  // --------------------------------------------------------------------------
+  // Job queue
+  // --------------------------------------------------------------------------
+  a_ready_room :
+  assert property (@(posedge clk) disable iff (!rst_n) init_done |-> evt_ready == (job_free >
+      pending))
+  else
+    $error(
+        "evt_ready disagrees with the job queue room (%0d free, %0d pending)", job_free, pending
+    );
+
+  a_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) pending <= COUNT_W'(N_VIS) &&
+      pending <= job_free)
+  else $error("%0d events in the visibility ring with %0d job places", pending, job_free);
+
+  a_job_room :
+  assert property (@(posedge clk) disable iff (!rst_n) job_push |-> job_in_ready)
+  else $error("event job queue overflow");
+
+  a_job_level :
+  assert property (@(posedge clk) disable iff (!rst_n) job_empty == (job_level == '0) &&
+      job_full == (job_level == ($clog2(
+      JOB_DEPTH + 1
+  ))'(JOB_DEPTH)))
+  else $error("event job queue level and flags disagree");
+
+  // The sequencer holds its decision in a cycle with a job, so every job
+  // must have been announced.
+  a_job_announced :
+  assert property (@(posedge clk) disable iff (!rst_n) job_push |-> job_arriving)
+  else $error("event job pushed without the warning of the cycle before");
+
+  a_job_due :
+  assert property (@(posedge clk) disable iff (!rst_n) (job_push || error_event != '0) |->
+      event_due)
+  else $error("event outcome outside a visibility cycle");
+
+  a_one_event_error :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      error_event
+  ) && !(job_push && error_event != '0))
+  else $error("one event raised several outcomes %b", error_event);
+
+  // A granted flow leaves service only through a post-grant event, so one
+  // flow is never granted in two consecutive cycles. The grant toggle relies
+  // on it.
+  logic     grant_last_q;
+  flow_id_t grant_last_flow_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      grant_last_q <= 1'b0;
+    end else begin
+      grant_last_q <= grant_push;
+    end
+    grant_last_flow_q <= grant_flow;
+  end
+
+  a_grants_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_push && grant_last_q |->
+      grant_flow != grant_last_flow_q)
+  else $error("flow %0d granted in two consecutive cycles", grant_flow);
 
   // --------------------------------------------------------------------------
   // Grant FIFO and channel
@@ -85,22 +157,39 @@ module nmt_evt_chk
   c_event_backpressure :
   cover property (@(posedge clk) disable iff (!rst_n) evt_valid && !evt_ready && init_done);
 
+  c_coalesced :
+  cover property (@(posedge clk) disable iff (!rst_n) event_due && !job_push && error_event == '0);
+
+  c_warned_no_job :
+  cover property (@(posedge clk) disable iff (!rst_n) job_arriving && !job_push);
+
 endmodule
 
 `ifndef SYNTHESIS
 bind nmt_evt nmt_evt_chk #(
-    .EVENT_DEPTH(EVENT_DEPTH),
-    .GRANT_DEPTH(GRANT_DEPTH)
+    .JOB_DEPTH  (JOB_DEPTH),
+    .GRANT_DEPTH(GRANT_DEPTH),
+    .COUNT_W    (COUNT_W)
 ) u_evt_chk (
     .clk           (clk),
     .rst_n         (rst_n),
     .init_done     (init_done),
+    .walk_done     (walk_done),
     .evt_valid     (evt_valid),
     .evt_ready     (evt_ready),
-    .event_level   (event_level),
-    .event_full    (event_full),
-    .event_empty   (event_empty),
+    .event_due     (event_due),
+    .command_taken (ctl.apply_valid && !ctl.apply_hold),
+    .pending       (pending_q),
+    .job_free      (job_free),
+    .job_level     (job_level),
+    .job_empty     (job_empty),
+    .job_full      (job_full),
+    .job_push      (job_push),
+    .job_in_ready  (job_in_ready),
+    .job_arriving  (sched.event_arriving),
+    .error_event   (event_errors),
     .grant_push    (sched.grant_push),
+    .grant_flow    (sched.grant.flow),
     .grant_in_ready(grant_in_ready),
     .grant_level   (grant_level),
     .grant_full    (grant_full),

@@ -11,18 +11,20 @@ module nmt_sched_chk
     input logic init_done,
 
     // Sequencer
-    input logic                  idle,
-    input logic                  take_decision,
-    input logic                  take_command,
-    input logic                  caught_up,
-    input logic                  apply_valid,
-    input logic                  apply_hold,
-    input cmd_op_e               apply_op,
-    input inv_rate_t             apply_pace_inv_rate,
-    input logic                  configure_same_class,
-    input logic                  deferral_taken,
-    input logic                  event_coalesced,
-    input logic      [ERR_W-1:0] error_event,
+    input logic        idle,
+    input logic        take_decision,
+    input logic        take_command,
+    input logic        caught_up,
+    input logic        apply_valid,
+    input logic        apply_hold,
+    input cmd_op_e     apply_op,
+    input inv_rate_t   apply_pace_inv_rate,
+    input logic        configure_same_class,
+    input logic        deferral_taken,
+    input logic        event_lookup,
+    input event_kind_e event_kind,
+    input logic        event_added,
+    input flow_state_e event_state,
 
     // Outcome queue
     input logic       outcome_push,
@@ -150,9 +152,12 @@ module nmt_sched_chk
   assert property (@(posedge clk) disable iff (!rst_n) lookup_rsp_valid |-> rekey_rsp_valid)
   else $error("event lookup returned without its tags");
 
-  a_one_event_error :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(error_event))
-  else $error("one event raised several errors %b", error_event);
+  // nmt_evt classifies each event in its visibility cycle from its own
+  // table, so the flow table must agree when the job is applied.
+  a_event_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) event_lookup |-> event_added &&
+      (event_state == ((event_kind == EVENT_NEW) ? FS_IDLE : FS_IN_SERVICE)))
+  else $error("event job kind %s against flow state %s", event_kind.name(), event_state.name());
 
   // --------------------------------------------------------------------------
   // Features outside this build
@@ -179,9 +184,6 @@ module nmt_sched_chk
   c_deferral :
   cover property (@(posedge clk) disable iff (!rst_n) deferral_taken);
 
-  c_coalesced :
-  cover property (@(posedge clk) disable iff (!rst_n) event_coalesced);
-
   c_decision_held :
   cover property (@(posedge clk) disable iff (!rst_n) idle && !caught_up);
 
@@ -202,8 +204,10 @@ bind nmt_sched nmt_sched_chk u_sched_chk (
     .apply_pace_inv_rate (ctl.apply_pace_inv_rate),
     .configure_same_class(configure_same_class),
     .deferral_taken      (deferral_taken),
-    .event_coalesced     (event_coalesced && state_q == SQ_EV_CLASSIFY),
-    .error_event         (error_event),
+    .event_lookup        (state_q == SQ_EV_RECORD && ft_evt.lookup_rsp_valid),
+    .event_kind          (event_kind_q),
+    .event_added         (ft_evt.lookup_rsp_status.added),
+    .event_state         (ft_evt.lookup_rsp_status.state),
     .outcome_push        (outcome_push),
     .outcome_in_ready    (outcome_in_ready),
     .outcome_full        (outcome_full),

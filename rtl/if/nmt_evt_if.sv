@@ -1,25 +1,27 @@
 // ============================================================================
-// nmt_evt_if.sv : event queue and grant FIFO to the scheduler
+// nmt_evt_if.sv : event jobs and grant FIFO to the scheduler
 // ============================================================================
 interface nmt_evt_if;
   import nmt_pkg::*;
   import nmt_sched_pkg::*;
 
   // Cycle count, from the scheduler
-  cycle_t        now;
+  cycle_t     now;
 
-  // Event queue head
-  logic          event_valid;
-  queued_event_t event_head;
-  logic          event_pop;
+  // Event jobs in visibility order
+  logic       event_arriving;
+  logic       event_valid;
+  event_job_t event_head;
+  logic       event_pop;
 
   // Grant FIFO entry, written in decision order
-  logic          grant_push;
-  grant_t        grant;
-  logic          grant_room;
+  logic       grant_push;
+  grant_t     grant;
+  logic       grant_room;
 
   modport evt(
       input now,
+      output event_arriving,
       output event_valid,
       output event_head,
       input event_pop,
@@ -30,6 +32,7 @@ interface nmt_evt_if;
 
   modport sched(
       output now,
+      input event_arriving,
       input event_valid,
       input event_head,
       output event_pop,
@@ -40,6 +43,7 @@ interface nmt_evt_if;
 
   modport monitor(
       input now,
+      input event_arriving,
       input event_valid,
       input event_head,
       input event_pop,

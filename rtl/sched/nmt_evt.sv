@@ -5,12 +5,14 @@ module nmt_evt
   import nmt_pkg::*;
   import nmt_sched_pkg::*;
 #(
-    parameter int unsigned EVENT_DEPTH = 32,
+    parameter int unsigned NUM_FLOWS   = FLOWS,
+    parameter int unsigned JOB_DEPTH   = 32,
     parameter int unsigned GRANT_DEPTH = 8
 ) (
-    input logic clk,
-    input logic rst_n,
-    input logic init_done,
+    input  logic clk,
+    input  logic rst_n,
+    input  logic init_done,
+    output logic walk_done,
 
     // Backlog events
     input  logic                   evt_valid,
@@ -33,53 +35,108 @@ module nmt_evt
     input  logic [ CLASS_ID_W-1:0] cpl_class,
     input  logic [CPL_BYTES_W-1:0] cpl_bytes,
 
-    nmt_evt_if.evt  sched,
-    nmt_root_if.evt root
+    // Time base and command effects
+    input time_t time_now,
+
+    nmt_evt_if.evt     sched,
+    nmt_ctl_if.monitor ctl,
+    nmt_root_if.evt    root,
+
+    // Event errors and counter pulse
+    output logic [ERR_W-1:0] error_event,
+    output logic             event_dropped
 );
 
-  localparam int unsigned EVENT_W = $bits(queued_event_t);
+  localparam int unsigned JOB_W = $bits(event_job_t);
   localparam int unsigned GRANT_W = $bits(grant_t);
+  localparam int unsigned JOB_LEVEL_W = $clog2(JOB_DEPTH + 1);
+  localparam int unsigned COUNT_W = $clog2(JOB_DEPTH + N_VIS + 1);
+
+  typedef logic [COUNT_W-1:0] count_t;
 
   // --------------------------------------------------------------------------
-  // Event queue
+  // Classification
   // --------------------------------------------------------------------------
-  // Each event is stamped with its visibility cycle, N_VIS after acceptance.
-  logic                                      event_in_ready;
-  logic                                      event_accept;
-  queued_event_t                             event_in;
-  logic          [              EVENT_W-1:0] event_out;
-  logic          [$clog2(EVENT_DEPTH+1)-1:0] event_level;
-  logic                                      event_full;
-  logic                                      event_empty;
+  logic                   event_accept;
+  event_t                 event_in;
+  logic                   event_due;
+  logic                   job_push;
+  event_job_t             job_in;
+  logic       [ERR_W-1:0] event_errors;
 
-  assign evt_ready    = init_done && event_in_ready;
-  assign event_accept = evt_valid && evt_ready;
+  assign event_accept   = evt_valid && evt_ready;
+  assign event_in.flow  = evt_flow;
+  assign event_in.len   = evt_len;
+  assign event_in.flags = evt_flags;
 
-  always_comb begin
-    event_in.evt.flow  = evt_flow;
-    event_in.evt.len   = evt_len;
-    event_in.evt.flags = evt_flags;
-    event_in.due       = sched.now + cycle_t'(N_VIS);
-  end
-
-  nmt_fifo_flop #(
-      .WIDTH(EVENT_W),
-      .DEPTH(EVENT_DEPTH)
-  ) u_events (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (event_accept),
-      .in_ready (event_in_ready),
-      .in_data  (event_in),
-      .out_valid(sched.event_valid),
-      .out_ready(sched.event_pop),
-      .out_data (event_out),
-      .level    (event_level),
-      .full     (event_full),
-      .empty    (event_empty)
+  nmt_evt_classify #(
+      .NUM_FLOWS(NUM_FLOWS)
+  ) u_classify (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .walk_done    (walk_done),
+      .accept       (event_accept),
+      .accept_event (event_in),
+      .command_valid(ctl.apply_valid && !ctl.apply_hold),
+      .command_op   (ctl.apply_op),
+      .command_flow (ctl.apply_flow),
+      .grant_valid  (sched.grant_push),
+      .grant_flow   (sched.grant.flow),
+      .now          (sched.now),
+      .time_now     (time_now),
+      .due_valid    (event_due),
+      .job_arriving (sched.event_arriving),
+      .job_push     (job_push),
+      .job          (job_in),
+      .error_event  (event_errors)
   );
 
-  assign sched.event_head = queued_event_t'(event_out);
+  assign error_event   = event_errors;
+  assign event_dropped = event_errors != '0;
+
+  // --------------------------------------------------------------------------
+  // Job queue
+  // --------------------------------------------------------------------------
+  // Every event still in the visibility ring holds a place in the job queue,
+  // so a classification never waits for the sequencer. Ready falls only when
+  // the queue has no place left for one more event.
+  logic                     job_in_ready;
+  logic   [      JOB_W-1:0] job_out;
+  logic   [JOB_LEVEL_W-1:0] job_level;
+  logic                     job_full;
+  logic                     job_empty;
+  count_t                   pending_q;
+  count_t                   job_free;
+
+  nmt_fifo_flop #(
+      .WIDTH(JOB_W),
+      .DEPTH(JOB_DEPTH)
+  ) u_jobs (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (job_push),
+      .in_ready (job_in_ready),
+      .in_data  (job_in),
+      .out_valid(sched.event_valid),
+      .out_ready(sched.event_pop),
+      .out_data (job_out),
+      .level    (job_level),
+      .full     (job_full),
+      .empty    (job_empty)
+  );
+
+  assign sched.event_head = event_job_t'(job_out);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pending_q <= '0;
+    end else begin
+      pending_q <= pending_q + count_t'(event_accept) - count_t'(event_due);
+    end
+  end
+
+  assign job_free  = count_t'(JOB_DEPTH) - count_t'(job_level);
+  assign evt_ready = init_done && (job_free > pending_q);
 
   // --------------------------------------------------------------------------
   // Grant FIFO and channel

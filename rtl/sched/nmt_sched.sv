@@ -12,7 +12,11 @@ module nmt_sched
   import nmt_shaper_pkg::*;
   import nmt_sched_pkg::*;
 #(
+    // Event jobs arrive with their flow already checked, so the flow count
+    // is unused here.
+    /* verilator lint_off UNUSEDPARAM */
     parameter int unsigned NUM_FLOWS     = FLOWS,
+    /* verilator lint_on UNUSEDPARAM */
     parameter int unsigned NUM_TENANTS   = TENANTS,
     parameter int unsigned OUTCOME_DEPTH = 128,
     parameter int unsigned COMMAND_DEPTH = 4
@@ -35,12 +39,10 @@ module nmt_sched
     // Walk end of every unit behind the scheduler
     output logic init_done,
 
-    // Event errors and counter pulses
-    output logic      [ERR_W-1:0] error_event,
-    output logic                  event_dropped,
-    output logic                  grant,
-    output class_id_t             grant_class,
-    output len_t                  grant_len
+    // Counter pulses
+    output logic      grant,
+    output class_id_t grant_class,
+    output len_t      grant_len
 );
 
   localparam int unsigned TENANT_ADDR_W = $clog2(NUM_TENANTS);
@@ -303,7 +305,7 @@ module nmt_sched
   assign event_due = evq.event_valid && cycle_le(evq.event_head.due, now_q);
   assign outcome_due = outcome_valid && cycle_le(outcome_head.due, now_q);
   assign command_due = command_valid && cycle_le(command_head.due, now_q);
-  assign caught_up = !event_due && !outcome_due && !command_due;
+  assign caught_up = !event_due && !outcome_due && !command_due && !evq.event_arriving;
 
   assign command_before_outcome = !outcome_due || cycle_le(command_head.due, outcome_head.due);
   assign command_before_event = !event_due || cycle_le(command_head.due, evq.event_head.due);
@@ -325,7 +327,11 @@ module nmt_sched
   // --------------------------------------------------------------------------
   cycle_t                     job_time_q;
   time_t                      job_now_q;
+  // The flow of an event job is kept in flow_q.
+  /* verilator lint_off UNUSEDSIGNAL */
   event_t                     event_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  event_kind_e                event_kind_q;
   flow_id_t                   flow_q;
   flow_status_t               status_q;
   flow_tags_t                 tags_q;
@@ -348,36 +354,21 @@ module nmt_sched
   class_count_t               class_count_q     [CLASSES];
 
   // --------------------------------------------------------------------------
-  // Event classification
+  // Event job kind
   // --------------------------------------------------------------------------
+  // nmt_evt has checked and classified the event in its visibility cycle.
   logic                       event_post_grant;
-  logic                       event_empty;
-  logic                       event_len_ok;
-  logic                       event_in_range;
   backlog_e                   event_backlog;
-  logic                       event_coalesced;
-  logic                       event_unexpected;
 
   assign event_post_grant = event_q.flags[EVT_FLAG_POST_GRANT];
-  assign event_empty      = event_q.flags[EVT_FLAG_EMPTY];
-  assign event_len_ok     = (event_q.len >= len_t'(LEN_MIN)) && (event_q.len <= len_t'(LEN_MAX));
-  assign event_in_range   = 32'(event_q.flow) < NUM_FLOWS;
 
   always_comb begin
-    event_backlog    = BACKLOG_NONE;
-    event_coalesced  = 1'b0;
-    event_unexpected = 1'b0;
-    if (!event_post_grant) begin
-      if (status_q.state == FS_IDLE) begin
-        event_backlog = BACKLOG_NEW;
-      end else begin
-        event_coalesced = 1'b1;
-      end
-    end else if (status_q.state == FS_IN_SERVICE) begin
-      event_backlog = event_empty ? BACKLOG_EMPTY : BACKLOG_CONTINUED;
-    end else begin
-      event_unexpected = 1'b1;
-    end
+    unique case (event_kind_q)
+      EVENT_NEW:       event_backlog = BACKLOG_NEW;
+      EVENT_CONTINUED: event_backlog = BACKLOG_CONTINUED;
+      EVENT_EMPTY:     event_backlog = BACKLOG_EMPTY;
+      default:         event_backlog = BACKLOG_NONE;
+    endcase
   end
 
   // --------------------------------------------------------------------------
@@ -584,16 +575,14 @@ module nmt_sched
       SQ_CMD_LINK: ft_cmd.link_valid = 1'b1;
 
       SQ_EV_LOOKUP: begin
-        ft_evt.lookup_valid   = phase_0 && event_in_range;
-        ft_evt.rekey_rd_valid = phase_0 && event_in_range;
+        ft_evt.lookup_valid   = phase_0;
+        ft_evt.rekey_rd_valid = phase_0;
       end
 
       SQ_EV_TENANT: table_rd_en = 1'b1;
 
       SQ_EV_CLASSIFY: begin
-        if (status_q.added && !(event_empty && !event_post_grant) &&
-            (event_empty || event_len_ok) &&
-            ((event_backlog == BACKLOG_NEW) || (event_backlog == BACKLOG_CONTINUED))) begin
+        if ((event_backlog == BACKLOG_NEW) || (event_backlog == BACKLOG_CONTINUED)) begin
           vt.req_valid       = 1'b1;
           vt.req_op          = VT_TAG;
           vt.req_tag         = tags_q.finish;
@@ -824,9 +813,7 @@ module nmt_sched
 
         // Event at its visibility cycle
         SQ_EV_LOOKUP: begin
-          if (!event_in_range) begin
-            state_q <= SQ_IDLE;
-          end else if (phase_0) begin
+          if (phase_0) begin
             state_q <= SQ_EV_RECORD;
           end
         end
@@ -842,8 +829,7 @@ module nmt_sched
         SQ_EV_CLASSIFY: begin
           if (vt.req_valid) begin
             state_q <= SQ_EV_TAG;
-          end else if (status_q.added && (event_backlog == BACKLOG_EMPTY) && !event_unexpected &&
-                       !(event_empty && !event_post_grant)) begin
+          end else if (event_backlog == BACKLOG_EMPTY) begin
             state_q <= SQ_EV_IDLE;
           end else begin
             state_q <= SQ_IDLE;
@@ -1004,8 +990,9 @@ module nmt_sched
     end
     if (take_event) begin
       job_time_q     <= evq.event_head.due;
-      job_now_q      <= regs.time_now;
+      job_now_q      <= evq.event_head.now;
       event_q        <= evq.event_head.evt;
+      event_kind_q   <= evq.event_head.kind;
       flow_q         <= evq.event_head.evt.flow;
       refill_after_q <= 1'b0;
     end
@@ -1153,33 +1140,11 @@ module nmt_sched
   end
 
   // --------------------------------------------------------------------------
-  // Class offer, errors and counters
+  // Class offer and counters
   // --------------------------------------------------------------------------
   for (genvar index = 0; index < CLASSES; index++) begin : g_listed
     assign root.class_listed[index] = class_count_q[index] != '0;
   end
-
-  logic [ERR_W-1:0] error_d;
-
-  always_comb begin
-    error_d = '0;
-    if (state_q == SQ_EV_LOOKUP && !event_in_range) begin
-      error_d[ERR_EVT_FLOW] = 1'b1;
-    end
-    if (state_q == SQ_EV_CLASSIFY) begin
-      if (!status_q.added) begin
-        error_d[ERR_EVT_FLOW] = 1'b1;
-      end else if (event_empty && !event_post_grant) begin
-        error_d[ERR_EVT_UNEXPECTED] = 1'b1;
-      end else if (!event_empty && !event_len_ok) begin
-        error_d[ERR_EVT_LEN] = 1'b1;
-      end else if (event_unexpected) begin
-        error_d[ERR_EVT_UNEXPECTED] = 1'b1;
-      end
-    end
-  end
-
-  assign error_event = init_done ? error_d : '0;
 
   // --------------------------------------------------------------------------
   // Checker views
@@ -1192,7 +1157,6 @@ module nmt_sched
       vtime_waited && record_q.configured && cmd_class_q != record_q.cls);
   assign deferral_taken = state_q == SQ_RF_RESULT && flows_done && refill_decision_q && deferral;
   assign class_result = state_q == SQ_DC_RESULT && tenants_done;
-  assign event_dropped = init_done && (error_d != '0);
   assign grant = evq.grant_push;
   assign grant_class = class_q;
   assign grant_len = record_q.head_len;

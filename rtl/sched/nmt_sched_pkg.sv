@@ -69,6 +69,25 @@ package nmt_sched_pkg;
   } queued_event_t;
 
   // --------------------------------------------------------------------------
+  // Event jobs, classified at their visibility cycle
+  // --------------------------------------------------------------------------
+  // Only events that change a flow's backlog reach the sequencer. Each one
+  // carries the time base of its visibility cycle, because the sequencer may
+  // apply it later.
+  typedef enum logic [1:0] {
+    EVENT_NEW       = 2'd0,
+    EVENT_CONTINUED = 2'd1,
+    EVENT_EMPTY     = 2'd2
+  } event_kind_e;
+
+  typedef struct packed {
+    event_kind_e kind;
+    event_t      evt;
+    cycle_t      due;
+    time_t       now;
+  } event_job_t;
+
+  // --------------------------------------------------------------------------
   // Queued command effects with their effect cycle and time
   // --------------------------------------------------------------------------
   typedef struct packed {
