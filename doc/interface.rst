@@ -873,8 +873,10 @@ Outcome. At s + N_REF the refill takes effect as follows.
   new refill with s' = s + N_REF.
 - Without a head and with no listed flow, the tenant goes inactive.
 
-Every outcome tags the tenant as a new backlog, with V_c seen in cycle
-s + N_REF. The token bucket is not filled at an outcome, so its tokens are
+Every outcome that lists the tenant tags it as a new backlog, with V_c seen
+in cycle s + N_REF. A tenant that goes to the release list instead is tagged
+at its release (section 6.11), so each listing charges its head frame to F_t
+once. The token bucket is not filled at an outcome, so its tokens are
 those left by the charge of the tenant's last grant. A tenant that stays backlogged would keep S_t = F_t under WF2Q+,
 but the refill delay can keep a tenant with a large share of its class's
 weight from taking every grant that share calls for. Its F_t would then fall
@@ -910,11 +912,11 @@ A flow that becomes ready is tagged by section 6.3 against its tenant's V_t,
 as a new backlog or a continued one, and then placed as follows.
 
 - When its tenant is inactive, it becomes the committed head, V_t is clamped
-  to its S (section 6.3), and the tenant has a new backlog: S_t = max(F_t,
-  V_c), F_t = S_t + L x w_t^-1. The tenant's token bucket is filled to the
-  current time. With tokens not negative the tenant is listed in its class
-  in the same cycle, and otherwise it goes to the release list as in section
-  6.9.
+  to its S (section 6.3), and the tenant's token bucket is filled to the
+  current time. With tokens not negative the tenant has a new backlog,
+  S_t = max(F_t, V_c) and F_t = S_t + L x w_t^-1, and is listed in its class
+  in the same cycle. Otherwise it goes to the release list as in section 6.9
+  and is tagged at its release.
 - When its tenant is waiting with no committed head, it becomes the committed
   head, V_t is clamped to its S, and the tenant stays waiting.
 - Otherwise (the tenant is listed, refilling, deferred or waiting with a
@@ -984,7 +986,15 @@ Release i, whose entry is due in cycle q(i), is visible in cycle
    r(i) = max(q(i) + N_REL, r(i - 1) + 2)
 
 with N_REL = 12. A release makes the flow or tenant ready as a new backlog, in
-the cycle order of section 7.2.
+the cycle order of section 7.2. A released tenant with a committed head is
+tagged then, S_t = max(F_t, V_c) with F_t the finish tag of its last granted
+frame and V_c seen in the release cycle, and F_t = S_t + L x w_t^-1 with L the
+head length.
+
+The release bound below is stated in the time base. It applies while the
+time increment is at most its reset value, so that one cycle is no shorter
+than 2.352936 ns. With a faster time base the visibility delay alone can
+exceed 60 ns of the time base.
 
 Entries leave the release list only by release, and every release takes its
 two-cycle place. A flow whose removal is pending becomes free at its release
