@@ -255,10 +255,10 @@ module nmt_evt_classify
   );
 
   // --------------------------------------------------------------------------
-  // Fetch stage, two cycles before visibility
+  // Fetch stage, one cycle before visibility
   // --------------------------------------------------------------------------
-  // The tables miss the writes of the read cycle and the grant toggles of
-  // the two pushes before their write, so those are forwarded here.
+  // A read misses the writes of its own cycle, and a grant toggles its bit
+  // one cycle after the push, so the last two pushes are forwarded here.
   logic     fetch_valid_q;
   logic     fetch_in_range_q;
   event_t   fetch_event_q;
