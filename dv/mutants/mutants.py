@@ -177,6 +177,16 @@ def mutations(text):
 # ----------------------------------------------------------------------------
 # Table
 # ----------------------------------------------------------------------------
+def retired_ids():
+    """Numbers of rows that left the table, so that no id is used twice."""
+    numbers = []
+    with open(os.path.join(ROOT, TABLE)) as handle:
+        for text in handle:
+            if text.startswith("# retired:"):
+                numbers += [int(name[1:]) for name in text.split(":", 1)[1].split()]
+    return numbers
+
+
 def read_table():
     rows = []
     path = os.path.join(ROOT, TABLE)
@@ -302,7 +312,7 @@ def draw(args):
             input="\n".join(candidates) + "\n", capture_output=True, text=True, check=True,
         ).stdout.split()
 
-    next_id = 1 + max([int(row["id"][1:]) for row in rows] or [0])
+    next_id = 1 + max([int(row["id"][1:]) for row in rows] + retired_ids() or [0])
     added = []
     for entry in order[:args.count]:
         path, number = entry.rsplit(":", 1)
