@@ -1,0 +1,45 @@
+# ============================================================================
+# test.mk : command, register, error and starvation tests of the top
+# ============================================================================
+COMMAND_TOP_TB := $(BUILD)/top/reduced/Vnmt_top_tb
+
+COMMAND_TESTS := test-top-commands test-top-commands-pacing test-top-cmd-states \
+                 test-top-withdraw test-top-move test-top-flush test-top-axil \
+                 test-top-errors test-top-starvation
+.PHONY: $(COMMAND_TESTS)
+TESTS += $(COMMAND_TESTS)
+
+# ----------------------------------------------------------------------------
+# Commands
+# ----------------------------------------------------------------------------
+test-top-commands: $(COMMAND_TOP_TB)
+	$(call top_run,reduced,commands,agate,301)
+	$(call top_run,reduced,commands,beryl,302)
+
+test-top-commands-pacing: $(COMMAND_TOP_TB)
+	$(call top_run,reduced,commands_pacing,chalk,303)
+
+test-top-cmd-states: $(COMMAND_TOP_TB)
+	$(call top_run,reduced,cmd_states,diorite,311)
+
+test-top-withdraw: $(COMMAND_TOP_TB)
+	$(call top_run,reduced,withdraw,epidote,321)
+
+test-top-move: $(COMMAND_TOP_TB)
+	$(call top_run,reduced,move,feldspar,331)
+
+test-top-flush: $(COMMAND_TOP_TB)
+	$(call top_run,reduced,flush,gypsum,341)
+
+# ----------------------------------------------------------------------------
+# Registers, errors and the starvation alarm
+# ----------------------------------------------------------------------------
+test-top-axil: $(COMMAND_TOP_TB)
+	$(call top_run,reduced,axil,halite,351)
+	$(call top_run,reduced,axil,ilmenite,352)
+
+test-top-errors: $(COMMAND_TOP_TB)
+	$(call top_run,reduced,errors,jadeite,361)
+
+test-top-starvation: $(COMMAND_TOP_TB)
+	$(call top_run,reduced,starvation,kyanite,371)

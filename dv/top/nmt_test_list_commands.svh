@@ -1,0 +1,62 @@
+// ============================================================================
+// nmt_test_list_commands.svh : command, register and error tests
+// ============================================================================
+`include "nmt_test_cmd_base.svh"
+`include "nmt_test_cmd_checks.svh"
+`include "nmt_test_cmd_states.svh"
+`include "nmt_test_cmd_withdraw.svh"
+`include "nmt_test_cmd_move.svh"
+`include "nmt_test_axil.svh"
+`include "nmt_test_errors.svh"
+`include "nmt_test_starvation.svh"
+
+function automatic nmt_test_base nmt_test_create_commands(string name, nmt_tb_env env);
+  nmt_test_cmd_checks   checks;
+  nmt_test_cmd_pacing   pacing;
+  nmt_test_cmd_states   states;
+  nmt_test_cmd_withdraw withdraw;
+  nmt_test_cmd_move     move;
+  nmt_test_cmd_flush    flush;
+  nmt_test_axil         axil;
+  nmt_test_errors       errors;
+  nmt_test_starvation   starvation;
+  case (name)
+    "commands": begin
+      checks = new(env);
+      return checks;
+    end
+    "commands_pacing": begin
+      pacing = new(env);
+      return pacing;
+    end
+    "cmd_states": begin
+      states = new(env);
+      return states;
+    end
+    "withdraw": begin
+      withdraw = new(env);
+      return withdraw;
+    end
+    "move": begin
+      move = new(env);
+      return move;
+    end
+    "flush": begin
+      flush = new(env);
+      return flush;
+    end
+    "axil": begin
+      axil = new(env);
+      return axil;
+    end
+    "errors": begin
+      errors = new(env);
+      return errors;
+    end
+    "starvation": begin
+      starvation = new(env);
+      return starvation;
+    end
+    default: return null;
+  endcase
+endfunction
