@@ -2293,6 +2293,7 @@ int nmt_model_final(long long cycle) {
                (unsigned long long)QUEUE_LEFT(board.doorbells));
   drain(1);
   if (last > model.cycle + 1) nmt_model_run(last - 1);
+  compare_commands();
 
   if (model.possible_since != UINT64_MAX)
     board_fail("the model has a decision to make from cycle %llu that never came",
