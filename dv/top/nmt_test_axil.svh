@@ -120,6 +120,7 @@ class nmt_test_axil extends nmt_cmd_test_base;
     expect_write(addr, SIGMA_ONE, '1, AXI_RESP_OKAY, "class sigma 1.0");
     configure(tenant, cls, INV_WEIGHT_ONE, SIGMA_ONE, CMD_OK, "tenant of weight 2^16");
     collect();
+    for (int i = 0; i < CMD_ARG_WORDS; i++) shadow[cmd_arg(i)] = arg_shadow[i];
     env.cycles(N_VIS + 2);
     expect_write(addr, SIGMA_ONE + 1, '1, AXI_RESP_SLVERR, "class sigma one above the limit");
     expect_read(addr, SIGMA_ONE, AXI_RESP_OKAY, "class sigma after SLVERR");
