@@ -142,29 +142,30 @@ class nmt_test_errors extends nmt_cmd_test_base;
   // --------------------------------------------------------------------------
   // Clear in the cycle of an error
   // --------------------------------------------------------------------------
-  // A second length error meets the clear of the first one's bit. The write
-  // is started so that BVALID rises in the error's cycle, from the latency
-  // of the writes before it.
+  // A second completion underflow meets the clear of the first one's bit.
+  // The write is started so that BVALID rises in the error's cycle, from the
+  // latency of the write before it.
   task automatic clear_meets_error();
     axil_result_t result;
     longint occurs;
     longint start;
     longint effect;
     reg_data_t value;
+    reg_data_t mask;
     bit met = 1'b0;
+    mask = reg_data_t'(1) << ERR_CPL_UNDERFLOW;
     for (int attempt = 0; attempt < 6 && !met; attempt++) begin
-      cause(ERR_EVT_LEN, occurs);
+      cause(ERR_CPL_UNDERFLOW, occurs);
       env.until_cycle(occurs + 8);
-      write_at(REG_ERR_STATUS, 32'h0, '1, effect, "latency probe");
 
       // Measure the latency, then aim the clear at the next error
       start = env.cycle_now() + 1;
       raw_write(REG_ERR_STATUS, 32'h0, '1, 0, 0, 0, result);
       write_latency = env.cycle_of(result.rise_edge) - start;
-      cause(ERR_EVT_LEN, occurs);
+      cause(ERR_CPL_UNDERFLOW, occurs);
       if (occurs - write_latency - 1 <= env.cycle_now()) continue;
       env.until_cycle(occurs - write_latency);
-      raw_write(REG_ERR_STATUS, reg_data_t'(1) << ERR_EVT_LEN, 4'b0001, 0, 0, 0, result);
+      raw_write(REG_ERR_STATUS, mask, 4'b0001, 0, 0, 0, result);
       effect = env.cycle_of(result.rise_edge);
       if (effect != occurs) begin
         nmt_tb_log::info($sformatf("clear took effect in cycle %0d, error in %0d, retrying",
@@ -176,8 +177,8 @@ class nmt_test_errors extends nmt_cmd_test_base;
       met = 1'b1;
       env.cycles(4);
       env.master.read_ok(REG_ERR_STATUS, value);
-      nmt_tb_log::check_eq(64'(value), 64'(reg_data_t'(1) << ERR_EVT_LEN),
-                           "bit set by an error in the cycle of its clear");
+      nmt_tb_log::check_eq(64'(value), 64'(mask), "bit set by an error in the cycle of its clear");
+      nmt_tb_log::info($sformatf("clear and error both in cycle %0d", occurs));
     end
     nmt_tb_log::check(met, "no clear could be placed in the cycle of an error");
     write_at(REG_ERR_STATUS, ERR_ALL, '1, effect, "clear after the same-cycle case");
