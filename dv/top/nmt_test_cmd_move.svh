@@ -290,6 +290,7 @@ class nmt_test_cmd_flush extends nmt_cmd_test_base;
     add(paced, tenant, INV_WEIGHT_ONE, CMD_ERR_NOT_IDLE, "add before the release");
     collect();
     qm_forget(paced);
+    env.watchdog.expect_progress("release of the waiting flow", 410_000);
     env.cycles(400_000);
     add(paced, tenant, INV_WEIGHT_ONE, CMD_OK, "add after the release");
     collect();

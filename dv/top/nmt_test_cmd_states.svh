@@ -236,6 +236,7 @@ class nmt_test_cmd_states extends nmt_cmd_test_base;
     set_flow_weight(paced, INV_WEIGHT_ONE, CMD_ERR_NOT_READY, "weight before the release");
     collect();
     qm_forget(paced);
+    env.watchdog.expect_progress("release of the waiting flow", 410_000);
     env.cycles(400_000);
     add(paced, tenant_main, INV_WEIGHT_ONE, CMD_OK, "add after the release");
     collect();
