@@ -3,7 +3,7 @@
 # ============================================================================
 COMMAND_TOP_TB := $(BUILD)/top/reduced/Vnmt_top_tb
 
-COMMAND_TESTS := test-top-commands test-top-commands-pacing test-top-cmd-states \
+COMMAND_TESTS := test-top-commands test-top-cmd-pacing test-top-cmd-states \
                  test-top-withdraw test-top-move test-top-flush test-top-axil \
                  test-top-errors test-top-starvation
 .PHONY: $(COMMAND_TESTS)
@@ -16,8 +16,8 @@ test-top-commands: $(COMMAND_TOP_TB)
 	$(call top_run,reduced,commands,agate,301)
 	$(call top_run,reduced,commands,beryl,302)
 
-test-top-commands-pacing: $(COMMAND_TOP_TB)
-	$(call top_run,reduced,commands_pacing,chalk,303)
+test-top-cmd-pacing: $(COMMAND_TOP_TB)
+	$(call top_run,reduced,cmd_pacing,chalk,303)
 
 test-top-cmd-states: $(COMMAND_TOP_TB)
 	$(call top_run,reduced,cmd_states,diorite,311)

@@ -32,13 +32,13 @@ class nmt_cmd_test_base extends nmt_scenario_base;
                              int unsigned rate = 0, int unsigned inv_rate = 0,
                              int unsigned burst = 0);
     cmd_words_t result;
-    result[0] = (reg_data_t'(cls & 4'hF) << 28) | (reg_data_t'(tenant & 10'h3FF) << 16) |
-                reg_data_t'(flow & 16'hFFFF);
+    result[0] = (reg_data_t'(cls & 32'hF) << 28) | (reg_data_t'(tenant & 32'h3FF) << 16) |
+                reg_data_t'(flow & 32'hFFFF);
     result[1] = inv_weight;
     result[2] = sigma;
     result[3] = rate;
     result[4] = inv_rate;
-    result[5] = burst & 24'hFF_FFFF;
+    result[5] = burst & 32'h00FF_FFFF;
     return result;
   endfunction
 
@@ -53,10 +53,10 @@ class nmt_cmd_test_base extends nmt_scenario_base;
     if (status != CMD_OK) commands_refused++;
     if (status != CMD_OK) return;
     case (opcode)
-      CMD_CFG_TENANT: tenant_class[args[0][25:16]] = args[0][31:28];
+      CMD_CFG_TENANT: tenant_class[32'(args[0][25:16])] = 32'(args[0][31:28]);
       CMD_ADD_FLOW: begin
-        flow_tenant[args[0][15:0]]     = args[0][25:16];
-        flow_inv_weight[args[0][15:0]] = args[1];
+        flow_tenant[32'(args[0][15:0])]     = 32'(args[0][25:16]);
+        flow_inv_weight[32'(args[0][15:0])] = args[1];
       end
       default: ;
     endcase
@@ -142,6 +142,7 @@ class nmt_cmd_test_base extends nmt_scenario_base;
   task automatic await_grant(output grant_rec_t grant, input string what,
                              input int unsigned limit = 20_000);
     bit ok;
+    env.watchdog.expect_progress(what, limit + 100);
     next_grant(grant, limit, what, ok);
   endtask
 

@@ -177,7 +177,7 @@ class nmt_test_cmd_checks extends nmt_cmd_test_base;
               "smallest rate and largest inverse rate, product below 2^48");
     rate_case(32'd83_887, CMD_RATE_MAX + 1, CMD_ERR_RATE, "inverse rate one above the largest");
     rate_case(CMD_RATE_MAX, CMD_RATE_MIN - 1, CMD_ERR_RATE, "inverse rate one below the smallest");
-    rate_case(32'h0100_0000, 32'h0100_0000, CMD_OK, "largest burst, not checked", 24'hFF_FFFF);
+    rate_case(32'h0100_0000, 32'h0100_0000, CMD_OK, "largest burst, not checked", 32'h00FF_FFFF);
     rate_case(0, 0, CMD_OK, "shaping off again");
 
     command(CMD_SET_TENANT_RATE, words(0, tenant_rate, 0, 0, 0, 32'h0100_0000, 0), CMD_ERR_RATE,
@@ -186,7 +186,7 @@ class nmt_test_cmd_checks extends nmt_cmd_test_base;
             CMD_ERR_RATE, "set rate with product 2^48 - 1");
 
     // Flow pacing range. The accepted ends add paced flows, which the
-    // commands-pacing test covers.
+    // cmd-pacing test covers.
     add(flow_paced_refused, tenant_rate, INV_WEIGHT_ONE, CMD_ERR_RATE,
         "pacing one below the smallest", CMD_RATE_MIN - 1);
     add(flow_paced_refused, tenant_rate, INV_WEIGHT_ONE, CMD_ERR_RATE,
@@ -208,7 +208,7 @@ class nmt_test_cmd_checks extends nmt_cmd_test_base;
 
     // Opcodes above 9 fail first, whatever their words hold
     for (int op = 10; op < 16; op++)
-      command(cmd_op_e'(op), words(16'hFFFF, 10'h3FF, 15, 0, '1, '1, '1), CMD_ERR_OPCODE,
+      command(cmd_op_e'(op), words(32'hFFFF, 32'h3FF, 15, 0, '1, '1, '1), CMD_ERR_OPCODE,
               $sformatf("opcode %0d", op));
 
     // Flow id ahead of the tenant id
@@ -217,7 +217,7 @@ class nmt_test_cmd_checks extends nmt_cmd_test_base;
         command(flow_ops[i], words(FLOWS, TENANTS % 1024, 15, 0, '1, '1, '1), CMD_ERR_FLOW_ID,
                 "flow id at NUM_FLOWS");
       if (FLOWS < 65536)
-        command(flow_ops[i], words(16'hFFFF, tenant_unset, 15, 0), CMD_ERR_FLOW_ID,
+        command(flow_ops[i], words(32'hFFFF, tenant_unset, 15, 0), CMD_ERR_FLOW_ID,
                 "flow id 0xFFFF");
     end
 
@@ -227,7 +227,7 @@ class nmt_test_cmd_checks extends nmt_cmd_test_base;
         command(tenant_ops[i], words(0, TENANTS, 15, 0, '1, '1, '1), CMD_ERR_TENANT_ID,
                 "tenant id at NUM_TENANTS");
       if (TENANTS < 1024)
-        command(tenant_ops[i], words(0, 10'h3FF, 15, 0), CMD_ERR_TENANT_ID, "tenant id 1,023");
+        command(tenant_ops[i], words(0, 32'h3FF, 15, 0), CMD_ERR_TENANT_ID, "tenant id 1,023");
     end
     if (TENANTS < 1024)
       add(flow_free, TENANTS, 0, CMD_ERR_TENANT_ID, "add into tenant id NUM_TENANTS");
@@ -279,7 +279,7 @@ class nmt_test_cmd_checks extends nmt_cmd_test_base;
             "weight of a free flow");
     command(CMD_SET_FLOW_RATE, words(flow_free, 0, 0, 0, 0, 0, 0), CMD_ERR_IDLE,
             "pacing of a free flow");
-    command(CMD_NOP, words(16'hFFFF, 10'h3FF, 15), CMD_OK, "no operation with every word set");
+    command(CMD_NOP, words(32'hFFFF, 32'h3FF, 15), CMD_OK, "no operation with every word set");
   endtask
 
   // --------------------------------------------------------------------------
@@ -365,7 +365,7 @@ endclass
 class nmt_test_cmd_pacing extends nmt_cmd_test_base;
 
   function new(nmt_tb_env env);
-    super.new(env, "commands_pacing");
+    super.new(env, "cmd_pacing");
   endfunction
 
   virtual task body();

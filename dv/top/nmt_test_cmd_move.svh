@@ -225,7 +225,7 @@ class nmt_test_cmd_flush extends nmt_cmd_test_base;
     foreach (backlogged[k]) env.qm.add_frame(backlogged[k], env.rng.range(LEN_MIN, LEN_MAX));
     enable(1'b1);
     wait_grant_valid("grant held in the FIFO");
-    served = env.gnt.cb.flow;
+    served = 32'(env.gnt.cb.flow);
 
     // Disabled before the refill outcome, so that one grant waits in the
     // FIFO and the refill leaves a committed head and listed flows

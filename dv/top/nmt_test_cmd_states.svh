@@ -82,7 +82,6 @@ class nmt_test_cmd_states extends nmt_cmd_test_base;
   // --------------------------------------------------------------------------
   task automatic in_service_states();
     int unsigned served;
-    grant_rec_t grant;
     served = base + 4;
     add(served, tenant_main, INV_WEIGHT_ONE, CMD_OK, "flow to serve");
     collect();

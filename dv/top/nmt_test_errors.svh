@@ -70,7 +70,7 @@ class nmt_test_errors extends nmt_cmd_test_base;
     deadline = env.cycle_now() + 4000;
     do begin
       env.master.read_ok(REG_STATUS, status);
-    end while (status[STATUS_RESULT_LEVEL_SHIFT+:4] != RESULT_QUEUE_DEPTH &&
+    end while (32'(status[STATUS_RESULT_LEVEL_SHIFT+:4]) != RESULT_QUEUE_DEPTH &&
                env.cycle_now() < deadline);
     for (int k = 0; k < CMD_QUEUE_DEPTH; k++) begin
       env.master.write_ok(REG_CMD_DOORBELL, 32'(CMD_NOP));

@@ -25,7 +25,7 @@ function automatic nmt_test_base nmt_test_create_commands(string name, nmt_tb_en
       checks = new(env);
       return checks;
     end
-    "commands_pacing": begin
+    "cmd_pacing": begin
       pacing = new(env);
       return pacing;
     end
