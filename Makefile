@@ -75,8 +75,10 @@ $(BUILD)/elab/top_%.ok: FORCE syn/elab.tcl
 # Tests that fail on the current design stay in the suite. Each one listed
 # here must have an entry in doc/known_issues.rst, and a listed test that
 # starts to pass fails the run so that the list stays true.
-KNOWN_FAIL := test-top-events test-top-visibility test-top-reset-traffic rate-top \
-              test-release-engine-group test-release-engine-tenant
+KNOWN_FAIL := test-top-visibility test-top-reset-traffic rate-top \
+              test-release-engine-group test-release-engine-tenant \
+              test-top-errors test-top-starvation test-top-cmd-pacing test-top-cmd-states \
+              test-top-withdraw test-top-move test-top-flush
 
 test: tools $(filter-out $(KNOWN_FAIL),$(TESTS))
 	@for known in $(filter $(KNOWN_FAIL),$(TESTS)); do \

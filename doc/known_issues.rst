@@ -75,6 +75,20 @@ runs in make test and is reported there without failing the run.
        simulation on an assertion, because the class rebase is not built.
        The withdrawal, move and flush cases of the design review (R12, R15,
        R16, R19, R27) are therefore not exercised.
+   * - test-top-cmd-states, test-top-withdraw, test-top-move, test-top-flush
+     - Fail at their first remove, move or flush, which completes with
+       CMD_ERR_OPCODE where the specification gives CMD_OK (commands not
+       built). Their later parts, written from the specification, are not
+       yet checked against the design.
+   * - test-top-cmd-pacing
+     - Fails. Adding a paced flow stops the simulation on the scheduler
+       checker's assertion, because pacing needs the release list.
+   * - test-top-errors, test-top-starvation
+     - Fail on the starvation alarm. The alarm of a class made eligible by an
+       event rises 45 to 73 cycles late, because the alarm counts from the
+       cycle in which the sequencer lists the tenant, which lags the event's
+       visibility cycle. A class made eligible by the end of its pause
+       alarms on time. The event error bits are on time.
    * - test-release-engine-group, test-release-engine-tenant
      - Fail. With the list engine RTL, releases of a burst of one group (1,024
        flows, or 64 tenants, due in one ns) fall behind their visibility
