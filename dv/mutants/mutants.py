@@ -25,7 +25,7 @@ TABLE_HEAD = (
 )
 
 # Evidence that a test failed on a check rather than on the build
-KILL_EVIDENCE = re.compile(r"TEST FAILED|Assertion failed|%Fatal|watchdog")
+KILL_EVIDENCE = re.compile(r"TEST FAILED|Assertion failed|%Fatal|watchdog|ERROR: ")
 
 # ----------------------------------------------------------------------------
 # Line selection
