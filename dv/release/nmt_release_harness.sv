@@ -33,24 +33,67 @@ module nmt_release_harness
     output logic     perf_engine_stall
 );
 
+  localparam int unsigned RELEASE_LEAD = 4;
+
   nmt_release_if rel (
       .clk  (clk),
       .rst_n(rst_n)
   );
+
+  // --------------------------------------------------------------------------
+  // List time
+  // --------------------------------------------------------------------------
+  // The harness follows the time base one cycle at a time, as a client that
+  // never lags. The increment is only used for steps past the kept targets.
+  cycle_t cycle_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cycle_q <= '0;
+    end else begin
+      cycle_q <= cycle_q + CYCLE_W'(1);
+    end
+  end
+
+  assign rel.front_cycle = cycle_q;
+  assign rel.front_time  = {time_ns, TIME_FRAC_W'(0)};
+  assign rel.time_inc    = TIME_INC_W'(64'd2 << TIME_FRAC_W);
+
+  // --------------------------------------------------------------------------
+  // Presentation
+  // --------------------------------------------------------------------------
+  // Each release is presented RELEASE_LEAD cycles before its visibility
+  // cycle, as the unit test reference expects.
+  cycle_t present_cycle;
+  logic   rel_valid_q;
+  logic   rel_late_q;
+
+  assign present_cycle = rel.rel_cycle - CYCLE_W'(RELEASE_LEAD);
+  assign rel.rel_ready = rel.rel_valid && cycle_le(present_cycle, cycle_q + CYCLE_W'(1));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rel_valid_q <= 1'b0;
+      rel_late_q  <= 1'b0;
+    end else begin
+      rel_valid_q <= rel.rel_ready;
+      rel_late_q  <= rel.rel_ready && (present_cycle != cycle_q + CYCLE_W'(1));
+    end
+    rel_kind <= rel.rel_kind;
+    rel_id   <= rel.rel_id;
+  end
+
+  assign rel_valid = rel_valid_q && rst_n;
+  assign perf_late = rel_late_q;
 
   assign rel.push_valid    = push_valid;
   assign push_ready        = rel.push_ready;
   assign rel.push_kind     = push_kind;
   assign rel.push_id       = push_id;
   assign rel.push_time     = push_time;
-  assign rel_valid         = rel.rel_valid;
-  assign rel_kind          = rel.rel_kind;
-  assign rel_id            = rel.rel_id;
-  assign rel.time_ns       = time_ns;
   assign init_done         = rel.init_done;
   assign perf_push         = rel.perf_push;
   assign perf_release      = rel.perf_release;
-  assign perf_late         = rel.perf_late;
   assign perf_blocked      = rel.perf_blocked;
   assign perf_engine_stall = rel.perf_engine_stall;
 

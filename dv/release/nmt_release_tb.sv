@@ -10,6 +10,7 @@ module nmt_release_tb;
 
   localparam int unsigned FLOW_GROUPS = NUM_FLOWS / CHILDREN_PER_GROUP;
   localparam longint unsigned KEY_RANGE = 64'd1 << KEY_W;
+  localparam int unsigned RELEASE_LEAD = 4;
 
   import "DPI-C" function void rel_ref_reset(
     input int release_lead,
@@ -418,6 +419,10 @@ module nmt_release_tb;
             dut.u_release.u_core.u_buffer.push_drop,
             dut.u_release.u_core.u_buffer.push_ahead
         );
+      $display("%0d front list %0d key %0d time %0d best %0d due %0d hold %0d", cycle,
+               dut.u_release.u_core.list_cycle, dut.u_release.u_core.time_key, time_ns,
+               dut.u_release.u_core.best_entry.rank, dut.u_release.u_core.best_due,
+               dut.u_release.u_core.front_hold);
       if (dut.u_release.u_core.pop_en)
         $display(
             "%0d pop g%0d id %0d key %0d",

@@ -19,9 +19,10 @@ module nmt_release_chk
     input release_kind_e push_kind,
     input entry_id_t     push_id,
     input release_time_t push_time,
-    input time_ns_t      time_ns,
+    input time_t         front_time,
     input logic          rel_valid,
-    input logic          rel_late,
+    input logic          rel_ready,
+    input cycle_t        rel_cycle,
 
     // Removals from the group buffers
     input logic                         pop_en,
@@ -77,9 +78,10 @@ module nmt_release_chk
   ))
   else $error("nmt_release_chk: push changed or withdrawn while waiting");
 
-  // Only entries whose release time is ahead of the time base are listed
+  // Only entries whose release time is ahead of the client's time are listed
   a_push_ahead :
-  assert property (@(posedge clk) disable iff (!rst_n) push_fire |-> push_due_ns > time_ns)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      push_fire |-> push_due_ns > front_time[TIME_W-1:TIME_FRAC_W])
   else $error("nmt_release_chk: push of an entry already due");
 
   // No transfer during reset
@@ -90,13 +92,24 @@ module nmt_release_chk
   // --------------------------------------------------------------------------
   // Releases
   // --------------------------------------------------------------------------
-  a_release_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) rel_valid |=> !rel_valid)
-  else $error("nmt_release_chk: releases less than a slot apart");
+  // Visibility cycles of successive releases are at least a slot apart
+  cycle_t last_cycle;
+  logic   have_last;
 
-  a_release_on_time :
-  assert property (@(posedge clk) disable iff (!rst_n) rel_valid |-> !rel_late)
-  else $error("nmt_release_chk: release presented after its cycle");
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      have_last <= 1'b0;
+    end else if (rel_valid && rel_ready) begin
+      have_last  <= 1'b1;
+      last_cycle <= rel_cycle;
+    end
+  end
+
+  a_release_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rel_valid && rel_ready && have_last |->
+      cycle_le(last_cycle + CYCLE_W'(SLOT_CYCLES), rel_cycle))
+  else $error("nmt_release_chk: releases less than a slot apart");
 
   a_removal_due :
   assert property (@(posedge clk) disable iff (!rst_n) pop_en |-> best_due)
@@ -216,13 +229,14 @@ bind nmt_release_core nmt_release_chk #(
     .push_kind  (bus.push_kind),
     .push_id    (bus.push_id),
     .push_time  (bus.push_time),
-    .time_ns    (bus.time_ns),
+    .front_time (bus.front_time),
     .rel_valid  (bus.rel_valid),
-    .rel_late   (bus.perf_late),
+    .rel_ready  (bus.rel_ready),
+    .rel_cycle  (bus.rel_cycle),
     .pop_en     (pop_en),
     .pop_group  (pop_group),
     .best_entry (best_entry),
-    .best_due   (best_due),
+    .best_due   (best_due || take_now),
     .entries    (u_buffer.entry_q),
     .length     (group_length),
     .count      (group_count),
@@ -240,6 +254,6 @@ bind nmt_release_core nmt_release_chk #(
     .rsp_parent (list_bus.rsp_parent),
     .rsp_status (list_bus.rsp_status),
     .rsp_entry  (list_bus.rsp_entry),
-    .queue_push (u_timing.due_valid_q),
+    .queue_push (u_timing.taken_valid_q),
     .queue_room (u_timing.queue_in_ready)
 );

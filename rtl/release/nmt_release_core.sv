@@ -331,18 +331,19 @@ module nmt_release_core
   // Group-head selector
   // --------------------------------------------------------------------------
   logic           [GROUP_W-1:0] best_group;
-  // The stamp of the winner has done its work in the selector, and its
-  // valid is folded into best_due.
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                         best_valid;
   release_entry_t               best_entry;
-  time_ns_t                     time_now;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                         blocked;
   logic                         best_due;
   logic                         pop_room;
   logic                         popped_q;
+  logic                         timing_busy;
   key_t                         time_key;
+  cycle_t                       list_cycle;
+  logic                         take_now;
+  cycle_t                       take_cycle;
+  logic                         slot_valid;
+  cycle_t                       slot_floor;
 
   nmt_release_select #(
       .GROUPS (GROUPS),
@@ -364,14 +365,9 @@ module nmt_release_core
       .blocked   (blocked)
   );
 
-  // Entries are compared with the time base modulo 2^24. The client has
-  // already compared each push with it at full width.
-  assign time_now         = bus.time_ns;
-  assign time_key         = time_now[KEY_W-1:0];
-
   // The selector sees a removal two cycles later, so removals are a slot
   // apart. Every removal takes a visibility slot of its own anyway.
-  assign pop_en           = best_due && !blocked && !popped_q && pop_room && deq_in_ready;
+  assign pop_en = (best_due || take_now) && !blocked && !popped_q && pop_room && deq_in_ready;
   assign pop_group        = best_group;
   assign bus.perf_blocked = best_due && blocked;
 
@@ -384,23 +380,59 @@ module nmt_release_core
   end
 
   // --------------------------------------------------------------------------
+  // List time
+  // --------------------------------------------------------------------------
+  // The list time stays put while a due entry waits, a group head is unknown
+  // or a removal is on its way to the queue. The selector shows a removed
+  // entry until it sees the removal, and that entry is due, so a stale
+  // selector never moves the list. The push of this cycle is checked beside
+  // the selector's head.
+  logic front_hold;
+
+  assign front_hold = best_due || blocked || timing_busy;
+
+  nmt_release_front u_front (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .front_cycle(bus.front_cycle),
+      .front_time (bus.front_time),
+      .time_inc   (bus.time_inc),
+      .best_valid (best_valid),
+      .best_key   (best_entry.rank),
+      .push_valid (push_fire),
+      .push_key   (push_entry.rank),
+      .hold       (front_hold),
+      .pending    (front_hold || pop_en),
+      .slot_valid (slot_valid),
+      .slot_floor (slot_floor),
+      .take_now   (take_now),
+      .take_cycle (take_cycle),
+      .list_cycle (list_cycle),
+      .list_key   (time_key),
+      .horizon    (bus.horizon)
+  );
+
+  // --------------------------------------------------------------------------
   // Visibility cycles
   // --------------------------------------------------------------------------
   nmt_release_timing u_timing (
       .clk      (clk),
       .rst_n    (rst_n),
-      .time_key (time_key),
       .pop_room (pop_room),
       .pop_en   (pop_en),
-      .pop_key  (best_entry.rank),
+      .pop_cycle(best_due ? list_cycle : take_cycle),
       .pop_kind ((pop_group == TENANT_GROUP) ? REL_TENANT : REL_FLOW),
       .pop_id   (best_entry.id),
+      .busy     (timing_busy),
+      .slot_valid(slot_valid),
+      .slot_floor(slot_floor),
       .rel_valid(bus.rel_valid),
+      .rel_ready(bus.rel_ready),
       .rel_kind (bus.rel_kind),
       .rel_id   (bus.rel_id),
-      .rel_late (bus.perf_late)
+      .rel_cycle(bus.rel_cycle)
   );
 
-  assign bus.perf_release = bus.rel_valid;
+  assign bus.perf_release = bus.rel_valid && bus.rel_ready;
 
 endmodule

@@ -22,17 +22,21 @@ module nmt_release_flat
 
     // Releases
     output logic          rel_valid,
+    input  logic          rel_ready,
     output release_kind_e rel_kind,
     output entry_id_t     rel_id,
+    output cycle_t        rel_cycle,
+    output cycle_t        horizon,
 
-    // Time base and status
-    input  time_ns_t time_ns,
-    output logic     init_done,
-    output logic     perf_push,
-    output logic     perf_release,
-    output logic     perf_late,
-    output logic     perf_blocked,
-    output logic     perf_engine_stall,
+    // List time and status
+    input  cycle_t                  front_cycle,
+    input  time_t                   front_time,
+    input  logic   [TIME_INC_W-1:0] time_inc,
+    output logic                    init_done,
+    output logic                    perf_push,
+    output logic                    perf_release,
+    output logic                    perf_blocked,
+    output logic                    perf_engine_stall,
 
     // Engine decision and maintenance requests
     output logic                             dec_valid,
@@ -83,13 +87,17 @@ module nmt_release_flat
   assign rel.push_id       = push_id;
   assign rel.push_time     = push_time;
   assign rel_valid         = rel.rel_valid;
+  assign rel.rel_ready     = rel_ready;
   assign rel_kind          = rel.rel_kind;
   assign rel_id            = rel.rel_id;
-  assign rel.time_ns       = time_ns;
+  assign rel_cycle         = rel.rel_cycle;
+  assign horizon           = rel.horizon;
+  assign rel.front_cycle   = front_cycle;
+  assign rel.front_time    = front_time;
+  assign rel.time_inc      = time_inc;
   assign init_done         = rel.init_done;
   assign perf_push         = rel.perf_push;
   assign perf_release      = rel.perf_release;
-  assign perf_late         = rel.perf_late;
   assign perf_blocked      = rel.perf_blocked;
   assign perf_engine_stall = rel.perf_engine_stall;
 

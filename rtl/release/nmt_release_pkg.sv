@@ -7,10 +7,13 @@ package nmt_release_pkg;
   // --------------------------------------------------------------------------
   // Timing
   // --------------------------------------------------------------------------
-  // A release is presented RELEASE_LEAD cycles before its visibility cycle.
-  localparam int unsigned RELEASE_LEAD = 4;
-  localparam int unsigned CYCLE_W = 16;
-  localparam int unsigned DUE_HISTORY = 16;
+  // The unit keeps its own list time, which follows the client's logical
+  // cycle. FRONT_HISTORY targets are kept exact, and larger steps are taken
+  // in powers of two of the increment, up to 2^(STRIDES-1) cycles.
+  localparam int unsigned CYCLE_W = 32;
+  localparam int unsigned FRONT_HISTORY = 16;
+  localparam int unsigned STRIDES = 12;
+  localparam int unsigned FRONT_TIME_W = TIME_FRAC_W + KEY_W;
 
   // --------------------------------------------------------------------------
   // Group buffers and engine
@@ -31,6 +34,7 @@ package nmt_release_pkg;
 
   typedef logic [RELEASE_TIME_W-1:0] release_time_t;
   typedef logic [CYCLE_W-1:0] cycle_t;
+  typedef logic [FRONT_TIME_W-1:0] front_time_t;
 
   typedef enum logic {
     REL_FLOW   = 1'b0,
@@ -66,6 +70,11 @@ package nmt_release_pkg;
     cycle_t diff;
     diff = b - a;
     return !diff[CYCLE_W-1];
+  endfunction
+
+  // Whole ns of a list time, modulo 2^24
+  function automatic key_t front_key(input front_time_t front_time);
+    return front_time[TIME_FRAC_W+:KEY_W];
   endfunction
 
 endpackage
