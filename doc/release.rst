@@ -7,9 +7,16 @@ Normanton-TM Release List
 
 nmt_release holds every flow that waits for its pacing time and every tenant
 that waits for tokens, and releases them in list order, one per slot, in the
-cycles fixed by the block specification, section 6.10. The list order is the
+cycles fixed by the block specification, section 6.11. The list order is the
 release key (the release time rounded up to a whole ns, modulo 2^24) and then
 the arrival stamp, which is the order in which entries were pushed.
+
+The unit works in the logical time of its client. The scheduler applies its
+inputs in visibility order and may lag the clock by many cycles, so it gives
+the unit the cycle it has reached and the time base of that cycle. The unit
+keeps its own list time, which follows that cycle and stops in every cycle in
+which the head of the list is first due. Each release leaves with its
+visibility cycle and waits in a queue until the scheduler applies it.
 
 The entries are kept in one instance of the ordered-list engine (Normanton-TM
 Ordered-List Engine, sections 3 and 4). The rank of an entry is its release
@@ -33,8 +40,7 @@ second stage also compares the push of the cycle before, when that push became
 the first entry of its group, so that an entry due one cycle after its push is
 not passed over. The earliest head is taken when it is due, at most once per
 slot, and any group can be taken in consecutive slots. A final stage computes
-the visibility cycle of each release and presents it RELEASE_LEAD cycles ahead
-of that cycle.
+the visibility cycle of each release and places it in the release queue.
 
 2. Parameters
 =============
@@ -47,13 +53,14 @@ Name               Value         Meaning
 ================== ============= ===============================================
 NUM_FLOWS          4,096, 65,536 Flows, a power of two of at least 2,048
 NUM_TENANTS        64, 1,024     Tenants, at most 1,024
-RELEASE_LEAD       4             Cycles between presentation and visibility
+FRONT_HISTORY      16            Client cycles kept with their exact time
+STRIDES            12            Longest list time step, 2^11 cycles
 BUFFER_DEPTH       16            Entries in each group buffer
 RELEASE_HEAD_N     16            Entries in each head report of the engine
 SELECT_BLOCK       8             Groups in each first-stage block
 OUTSIDE_SLOTS      4             Pushes tracked per group outside its buffer
 REQUEST_DEPTH      32            Engine request queue depth
-OUTPUT_DEPTH       8             Queue of releases waiting for their cycle
+OUTPUT_DEPTH       8             Queue of releases waiting for the client
 ================== ============= ===============================================
 
 The engine instance has G + 1 parents and a pool of 2 (NUM_FLOWS +
@@ -78,16 +85,22 @@ push_ready         out   1     Push accepted when valid
 push_kind          in    1     Flow (0) or tenant (1)
 push_id            in    16    Flow id, or tenant id
 push_time          in    86    Release time, UQ64.22 ns
-rel_valid          out   1     Release presented in this cycle
+rel_valid          out   1     A release waits in the queue
+rel_ready          in    1     The client takes the release
 rel_kind           out   1     Flow (0) or tenant (1)
 rel_id             out   16    Flow id, or tenant id
-time_ns            in    64    Whole ns of the time base in this cycle
+rel_cycle          out   32    Visibility cycle of the release
+horizon            out   32    No release outside the queue is visible earlier
+front_cycle        in    32    Logical cycle reached by the client
+front_time         in    80    Time base of that cycle, UQ64.16 ns
+time_inc           in    32    Time increment, UQ16.16 ns per cycle
 init_done          out   1     Engine initialization walk finished
 perf_push          out   1     Pulse per accepted push
-perf_release       out   1     Pulse per release
-perf_late          out   1     Release presented after its cycle
+perf_release       out   1     Pulse per release taken by the client
 perf_blocked       out   1     Due entry held because a group head is unknown
 perf_engine_stall  out   1     Engine replay, bank or hazard stall
+perf_replay        out   1     Engine replay
+perf_bank_stall    out   1     Engine RAM bank stall
 ================== ===== ===== ===============================================
 
 3.2 Pushes
@@ -101,32 +114,48 @@ depend on ``push_valid``. It is low from reset until ``init_done`` rises,
 while the engine request queue is full, and for one cycle when a head report
 of the push's group is being applied.
 
-The client pushes only an entry whose release time is after the time base of
-the transfer cycle, that is ceil(``push_time``) is above ``time_ns``. An
-entry that is already due bypasses the list in the client. Each flow id and
-each tenant id is in the list at most once.
+The client pushes an entry in the logical cycle p of the input that sends it
+to the list, and only when its release time is after the time base of p, that
+is ceil(``push_time``) is above the whole ns of T(p). An entry that is
+already due bypasses the list in the client. Each flow id and each tenant id
+is in the list at most once.
 
 3.3 Releases
 ------------
 
-Releases cannot be back-pressured. Release i of the specification, section
-6.10, whose entry is first due in cycle q(i), is visible in cycle
+Releases leave the list in list order and wait in a queue of OUTPUT_DEPTH
+entries, each with its visibility cycle. Release i of the specification,
+section 6.11, whose entry is first due in cycle q(i), carries
 
    r(i) = max(q(i) + N_REL, r(i - 1) + 2)
 
-and is presented with ``rel_valid`` high in cycle r(i) - RELEASE_LEAD, that is
-r(i) - 4. An entry is due in a cycle when ceil(``push_time``) is at most
-``time_ns`` of that cycle. Releases are therefore at least two cycles apart.
-The first release after a reset has no r(i - 1).
+in ``rel_cycle``. An entry is due in a cycle when ceil(``push_time``) is at
+most the whole ns of the time base of that cycle. The first release after a
+reset has no r(i - 1). The client takes the head of the queue with
+``rel_ready`` when it applies the release, and the unit takes no entry from
+the list while the queue has no room, so no release is lost however far the
+client lags.
 
-3.4 Time base
+Every release that is not yet in the queue is visible in cycle ``horizon`` or
+later. The client may therefore apply an input of a cycle c once c is before
+the visibility cycle of the queue head, or, with the queue empty, before
+``horizon``.
+
+3.4 List time
 -------------
 
-``time_ns`` must not decrease and must advance by at least 1 ns per cycle, as
-the time base does. Entries are compared with the time base modulo 2^24,
-which is exact while every release time lies within 2^23 ns of the time base.
-The specification keeps release horizons below 2^23 ns, and a due entry waits
-far less than that for its slot.
+The client drives ``front_cycle`` with the logical cycle it has reached and
+``front_time`` with the time base T of that cycle. Both must not decrease,
+and no push may come from a cycle before ``front_cycle``. The list time
+follows them and stops in each cycle in which the list head is first due, so
+q(i) is exact. It compares whole ns modulo 2^24, which is exact while every
+release time lies within 2^23 ns of the time base, as the specification keeps
+it.
+
+Cycles between two client cycles that are more than one apart have no time
+base at the port. The list time then steps in powers of two of
+``time_inc``, which gives the time base of those cycles exactly while the
+increment stays constant over the step.
 
 4. Behaviour
 ============
@@ -136,16 +165,16 @@ far less than that for its slot.
 
 The unit releases the entries in list order. Key a precedes key b when
 (b - a) mod 2^24 is below 2^23, and stamps compare in the same way. Because
-every pushed entry is ahead of the time base, the due entries are always the
-first entries of the list, and a new push never passes an entry that is
-already due.
+every pushed entry is ahead of the time base of its cycle, the due entries
+are always the first entries of the list, and a new push never passes an
+entry that is already due.
 
 4.2 Reset and initialization
 ----------------------------
 
 Reset empties the list, the group buffers, the queues and the release
-schedule. ``rel_valid`` and ``push_ready`` are low from the first cycle of
-reset. ``init_done`` rises when the engine's initialization walk has ended,
+schedule, and sets the list time to cycle zero. ``rel_valid`` and
+``push_ready`` are low from the first cycle of reset. ``init_done`` rises when the engine's initialization walk has ended,
 and a push offered in that cycle or later is accepted normally.
 
 5. Structure
@@ -200,16 +229,27 @@ decision port. A DEQ_HEAD is issued only after every push accepted up to its
 release, so that it removes exactly the released entry. Responses are not
 held back, and head reports are applied in the cycle after they arrive.
 
-5.4 Visibility stage
---------------------
+5.4 List time and visibility
+----------------------------
 
-A taken entry's first due cycle is found from the time base of the last
-DUE_HISTORY (16) cycles. The time base never decreases, so the cycles in which
-the entry was already due form an unbroken run ending at the cycle that took
-it. Its visibility cycle follows the rule of section 3.3, and the release
-waits in a queue of OUTPUT_DEPTH entries for its presentation cycle. An entry
-is taken only while that queue has room, which keeps the scheduled releases
-less than 2 x OUTPUT_DEPTH cycles ahead.
+The list time keeps the last FRONT_HISTORY client cycles with their time base.
+In each cycle it moves to the latest kept cycle at which neither the list head
+nor the push of that cycle is due. When the kept cycle after that one is the
+next cycle, the head is first due there, so the list time moves to it and the
+head is taken in the same cycle with that cycle as q. Below the oldest kept
+cycle the list time takes the longest power-of-two step of the increment at
+which the head is not due, or a single step into the cycle where it is.
+
+The list time holds while a due head waits to be taken, while a group head is
+unknown and in the cycle after a removal, because the selector still shows
+the removed entry then. A head that is due at a kept cycle no later than
+r(i - 1) + 2 - N_REL is taken at once without moving the list time, because
+its release takes the next slot whatever its exact due cycle. This keeps the
+unit at one release per slot when heads are due faster than that.
+
+The visibility stage adds N_REL to q and takes the later of that and the slot
+after the previous release. The horizon is the list time plus N_REL, plus one
+more cycle when no due entry is waiting or on its way to the queue.
 
 5.5 Pipeline
 ------------
@@ -236,13 +276,15 @@ Selector, stage 2   All pairs of block winners and the late push, and every
 Removal             No compare. A removal arrives late in the cycle, so the
                     push and merge paths build their result on the buffer
                     before it and shift by one entry at the end.
-Due cycle           Taken key with each of the DUE_HISTORY time bases, with
-                    the visibility cycle of every run length computed beside
-                    them
-Visibility cycle    Earliest visibility cycle with the next free slot, both
-                    kept ready as presentation cycles
-Presentation        Queued presentation cycle with the next cycle
+List time           Selector head and push with every kept cycle and every
+                    step of the increment, after the selector in the same
+                    cycle
+Visibility cycle    Earliest visibility cycle with the next free slot
 =================== ===========================================================
+
+The list time compares follow the selector's final compare in one cycle, so
+this path holds two compares and a 40-bit add of the increment steps. It has
+not been timed.
 
 6. Limits
 =========
@@ -262,16 +304,21 @@ per cycle when both run at one
 per slot
 ================================== ============================================
 
-A release that cannot be presented in its cycle is presented as soon as
-possible and raises ``perf_late``, and the bound checker reports it as an
-error. The order of releases never depends on the engine's timing.
+The order of releases and their visibility cycles never depend on the
+engine's timing. A slow engine only holds back the horizon, and with it the
+client. The visibility cycle of an entry that becomes due within a step of
+the list time below its kept cycles is exact only while the time increment
+is constant over that step. A change of the increment while the client lags
+by more than FRONT_HISTORY cycles can therefore misplace q.
 
 7. Verification
 ===============
 
-The unit testbench drives pushes and the time base directly and checks every
-release's id, kind and presentation cycle against a C reference of section
-3.3, called over DPI-C. The reference keeps the list sorted at full width and
+The unit testbench drives pushes and the time base directly, as a client that
+never lags, and checks every release's id, kind and cycle against a C
+reference of section 3.3, called over DPI-C. Its harness takes each release
+from the queue four cycles before its visibility cycle and presents it then,
+which the reference expects. The reference keeps the list sorted at full width and
 knows nothing of groups or buffers. The bound checker asserts the handshake
 rules, list order of removals, sorted group buffers, that each DEQ_HEAD
 removes the released entry, and that no group head stays unknown for 1,024

@@ -6,9 +6,16 @@
 // Package constants serve every unit, so each build leaves some unused.
 lint_off -rule UNUSEDPARAM -file "*/nmt_pkg.sv"
 
-// The release list is not in the top yet, so its flow table port is tied off
-// and its phase and walk outputs are unread.
+// The scheduler writes released flows through its event port, so the release
+// port of the flow table is tied off and its phase and walk outputs are unread.
 lint_off -rule UNUSEDSIGNAL -file "*/nmt_flowtab_rel_if.sv"
+
+// The register map counts replays and bank stalls of the release list, and
+// has no counter for its other performance events.
+lint_off -rule UNUSEDSIGNAL -file "*/nmt_release_if.sv" -match "*perf_push*"
+lint_off -rule UNUSEDSIGNAL -file "*/nmt_release_if.sv" -match "*perf_release*"
+lint_off -rule UNUSEDSIGNAL -file "*/nmt_release_if.sv" -match "*perf_blocked*"
+lint_off -rule UNUSEDSIGNAL -file "*/nmt_release_if.sv" -match "*perf_engine_stall*"
 
 // The scheduler never reads a flow record through the command port, and
 // walks no tenant flow list, so these responses are unread.
@@ -16,9 +23,6 @@ lint_off -rule UNUSEDSIGNAL -file "*/nmt_flowtab_cmd_if.sv" -match "*read_rsp_*"
 lint_off -rule UNUSEDSIGNAL -file "*/nmt_flowtab_cmd_if.sv" -match "*link_rsp_head*"
 lint_off -rule UNUSEDSIGNAL -file "*/nmt_flowtab_cmd_if.sv" -match "*link_rsp_next*"
 
-// Events keep their own length, and a refill knows its tenant, so these
-// flow table fields are unread.
-lint_off -rule UNUSEDSIGNAL -file "*/nmt_flowtab_evt_if.sv" -match "*lookup_rsp_len*"
 
 // Keys of responses that the scheduler takes as full tags, and list outputs
 // that serve only the release list (head reports) or no counter yet.

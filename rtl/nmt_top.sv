@@ -186,6 +186,11 @@ module nmt_top
       .rst_n(rst_n)
   );
 
+  nmt_release_if release_bus (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
   // --------------------------------------------------------------------------
   // Events, grants and completions
   // --------------------------------------------------------------------------
@@ -234,6 +239,7 @@ module nmt_top
       .sh           (shaper_bus.client),
       .flows        (flow_list.client),
       .tenants      (tenant_list.client),
+      .rel          (release_bus.client),
       .init_done    (sched_init_done),
       .error_event  (sched_errors),
       .event_dropped(csr_bus.event_dropped),
@@ -258,7 +264,8 @@ module nmt_top
       .init_done(flowtab_init_done)
   );
 
-  // The release list is not in the top, so its flow table port stays idle.
+  // The scheduler writes the state of released flows through its event port,
+  // so the release port of the flow table stays idle.
   assign ft_rel_bus.release_valid  = 1'b0;
   assign ft_rel_bus.release_flow   = '0;
   assign ft_rel_bus.release_status = '0;
@@ -304,6 +311,13 @@ module nmt_top
       .bus  (tenant_list.engine)
   );
 
+  nmt_release #(
+      .NUM_FLOWS  (NUM_FLOWS),
+      .NUM_TENANTS(NUM_TENANTS)
+  ) u_release (
+      .bus(release_bus.unit)
+  );
+
   // --------------------------------------------------------------------------
   // Commands
   // --------------------------------------------------------------------------
@@ -326,8 +340,10 @@ module nmt_top
   // Status, errors and performance events
   // --------------------------------------------------------------------------
   assign csr_bus.init_done  = init_done;
-  assign csr_bus.replay     = {1'b0, tenant_list.perf_replay, flow_list.perf_replay};
-  assign csr_bus.bank_stall = {1'b0, tenant_list.perf_bank_stall, flow_list.perf_bank_stall};
+  assign csr_bus.replay = {release_bus.perf_replay, tenant_list.perf_replay, flow_list.perf_replay};
+  assign csr_bus.bank_stall = {
+    release_bus.perf_bank_stall, tenant_list.perf_bank_stall, flow_list.perf_bank_stall
+  };
 
   always_comb begin
     csr_bus.error_event                    = sched_errors | ctl_errors;

@@ -41,6 +41,15 @@ rtl/olist/nmt_olist_edit.sv
 rtl/olist/nmt_olist_desc_update.sv
 rtl/olist/nmt_olist_stages.sv
 rtl/olist/nmt_olist.sv
+rtl/release/nmt_release_pkg.sv
+rtl/if/nmt_release_if.sv
+rtl/release/nmt_release_min.sv
+rtl/release/nmt_release_select.sv
+rtl/release/nmt_release_buffer.sv
+rtl/release/nmt_release_front.sv
+rtl/release/nmt_release_timing.sv
+rtl/release/nmt_release_core.sv
+rtl/release/nmt_release.sv
 -f rtl/sched/sched.f
 rtl/chk/nmt_axil_chk.sv
 rtl/chk/nmt_csr_chk.sv
@@ -51,6 +60,8 @@ rtl/chk/nmt_vtime_chk.sv
 rtl/chk/nmt_shaper_chk.sv
 rtl/chk/nmt_pool_chk.sv
 rtl/chk/nmt_olist_chk.sv
+rtl/chk/nmt_release_chk.sv
 rtl/chk/nmt_sched_chk.sv
+rtl/chk/nmt_sched_release_chk.sv
 rtl/chk/nmt_evt_chk.sv
 rtl/chk/nmt_ctl_chk.sv

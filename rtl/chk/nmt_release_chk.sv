@@ -19,7 +19,9 @@ module nmt_release_chk
     input release_kind_e push_kind,
     input entry_id_t     push_id,
     input release_time_t push_time,
+    /* verilator lint_off UNUSEDSIGNAL */
     input time_t         front_time,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic          rel_valid,
     input logic          rel_ready,
     input cycle_t        rel_cycle,

@@ -15,10 +15,7 @@ module nmt_sched_chk
     input logic                  take_decision,
     input logic                  take_command,
     input logic                  caught_up,
-    input logic                  apply_valid,
     input logic                  apply_hold,
-    input cmd_op_e               apply_op,
-    input inv_rate_t             apply_pace_inv_rate,
     input logic                  configure_same_class,
     input logic                  deferral_taken,
     input logic                  event_coalesced,
@@ -47,9 +44,6 @@ module nmt_sched_chk
     input logic          vt_req_ready,
     input logic          sh_req_valid,
     input logic          sh_req_ready,
-    input logic          sh_rsp_valid,
-    input shaper_op_e    sh_rsp_op,
-    input logic          sh_rsp_wait,
     input logic          grant_push,
     input logic          grant_room,
     input logic          phase_evt,
@@ -157,18 +151,7 @@ module nmt_sched_chk
   // --------------------------------------------------------------------------
   // Features outside this build
   // --------------------------------------------------------------------------
-  // Paced flows and tenants with negative tokens need the release list, and a
-  // configured tenant keeps its class until the rebase is built.
-  a_unpaced :
-  assert property (@(posedge clk) disable iff (!rst_n) apply_valid && !apply_hold &&
-      apply_op == CMD_ADD_FLOW |-> apply_pace_inv_rate == '0)
-  else $error("paced flow added; pacing needs the release list");
-
-  a_tokens :
-  assert property (@(posedge clk) disable iff (!rst_n) sh_rsp_valid && sh_rsp_op == SH_FILL |->
-      !sh_rsp_wait)
-  else $error("tenant tokens negative; shaping needs the release list");
-
+  // A configured tenant keeps its class until the rebase is built.
   a_same_class :
   assert property (@(posedge clk) disable iff (!rst_n) configure_same_class)
   else $error("configured tenant moved to another class; the class rebase is not built");
@@ -196,10 +179,7 @@ bind nmt_sched nmt_sched_chk u_sched_chk (
     .take_decision       (take_decision),
     .take_command        (take_command),
     .caught_up           (caught_up),
-    .apply_valid         (ctl.apply_valid),
     .apply_hold          (ctl.apply_hold),
-    .apply_op            (ctl.apply_op),
-    .apply_pace_inv_rate (ctl.apply_pace_inv_rate),
     .configure_same_class(configure_same_class),
     .deferral_taken      (deferral_taken),
     .event_coalesced     (event_coalesced && state_q == SQ_EV_CLASSIFY),
@@ -224,9 +204,6 @@ bind nmt_sched nmt_sched_chk u_sched_chk (
     .vt_req_ready        (vt.req_ready),
     .sh_req_valid        (sh.req_valid),
     .sh_req_ready        (sh.req_ready),
-    .sh_rsp_valid        (sh.rsp_valid),
-    .sh_rsp_op           (sh.rsp_op),
-    .sh_rsp_wait         (sh.rsp_wait),
     .grant_push          (evq.grant_push),
     .grant_room          (evq.grant_room),
     .phase_evt           (ft_evt.phase),

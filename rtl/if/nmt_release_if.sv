@@ -36,6 +36,8 @@ interface nmt_release_if (
   logic                           perf_release;
   logic                           perf_blocked;
   logic                           perf_engine_stall;
+  logic                           perf_replay;
+  logic                           perf_bank_stall;
 
   modport unit(
       input clk,
@@ -58,7 +60,9 @@ interface nmt_release_if (
       output perf_push,
       output perf_release,
       output perf_blocked,
-      output perf_engine_stall
+      output perf_engine_stall,
+      output perf_replay,
+      output perf_bank_stall
   );
 
   modport client(
@@ -82,7 +86,9 @@ interface nmt_release_if (
       input perf_push,
       input perf_release,
       input perf_blocked,
-      input perf_engine_stall
+      input perf_engine_stall,
+      input perf_replay,
+      input perf_bank_stall
   );
 
   modport monitor(
@@ -106,7 +112,9 @@ interface nmt_release_if (
       input perf_push,
       input perf_release,
       input perf_blocked,
-      input perf_engine_stall
+      input perf_engine_stall,
+      input perf_replay,
+      input perf_bank_stall
   );
 
 endinterface

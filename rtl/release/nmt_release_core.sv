@@ -42,6 +42,8 @@ module nmt_release_core
   assign bus.init_done = list_bus.init_done;
   assign bus.perf_engine_stall = list_bus.perf_replay || list_bus.perf_bank_stall ||
       list_bus.perf_hazard_stall;
+  assign bus.perf_replay = list_bus.perf_replay;
+  assign bus.perf_bank_stall = list_bus.perf_bank_stall;
 
   // Requests carry no tag and no key, and the op pulse repeats perf_push.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -395,7 +397,7 @@ module nmt_release_core
       .clk        (clk),
       .rst_n      (rst_n),
       .front_cycle(bus.front_cycle),
-      .front_time (bus.front_time),
+      .front_time (bus.front_time[FRONT_TIME_W-1:0]),
       .time_inc   (bus.time_inc),
       .best_valid (best_valid),
       .best_key   (best_entry.rank),

@@ -10,7 +10,7 @@ module nmt_release_front
 
     // Logical cycle of the client and its time base
     input cycle_t                  front_cycle,
-    input time_t                   front_time,
+    input front_time_t             front_time,
     input logic   [TIME_INC_W-1:0] time_inc,
 
     // Earliest group head, the push of this cycle that the selector does not
@@ -61,7 +61,7 @@ module nmt_release_front
     end
     if (target_new) begin
       history_cycle_q[0] <= front_cycle;
-      history_time_q[0]  <= front_time[FRONT_TIME_W-1:0];
+      history_time_q[0]  <= front_time;
       for (int unsigned i = 1; i < FRONT_HISTORY; i++) begin
         history_cycle_q[i] <= history_cycle_q[i-1];
         history_time_q[i]  <= history_time_q[i-1];

@@ -73,8 +73,10 @@ package nmt_release_pkg;
   endfunction
 
   // Whole ns of a list time, modulo 2^24
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic key_t front_key(input front_time_t front_time);
     return front_time[TIME_FRAC_W+:KEY_W];
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage

@@ -11,6 +11,8 @@ module nmt_sched
   import nmt_vtime_pkg::*;
   import nmt_shaper_pkg::*;
   import nmt_sched_pkg::*;
+  import nmt_release_pkg::REL_FLOW;
+  import nmt_release_pkg::REL_TENANT;
 #(
     parameter int unsigned NUM_FLOWS     = FLOWS,
     parameter int unsigned NUM_TENANTS   = TENANTS,
@@ -31,6 +33,7 @@ module nmt_sched
     nmt_shaper_if.client        sh,
     nmt_olist_if.client         flows,
     nmt_olist_if.client         tenants,
+    nmt_release_if.client       rel,
 
     // Walk end of every unit behind the scheduler
     output logic init_done,
@@ -71,7 +74,13 @@ module nmt_sched
     SQ_EV_WRITE,
     SQ_EV_IDLE,
     SQ_EV_PUSH,
+    SQ_EV_PACE,
+    SQ_EV_RETAG,
+    SQ_EV_WAIT,
+    SQ_EV_LIST,
     SQ_ACT_TAG,
+    SQ_ACT_FILL,
+    SQ_ACT_WAIT,
     SQ_ACT_PUSH,
     SQ_OC_TENANT,
     SQ_OC_CHOOSE,
@@ -97,7 +106,16 @@ module nmt_sched
     BACKLOG_EMPTY
   } backlog_e;
 
+  typedef enum logic [2:0] {
+    JOB_COMMAND,
+    JOB_OUTCOME,
+    JOB_RELEASE,
+    JOB_EVENT,
+    JOB_DECISION
+  } job_kind_e;
+
   seq_state_e   state_q;
+  job_kind_e    job_kind_q;
 
   // --------------------------------------------------------------------------
   // Cycle count and walk
@@ -125,7 +143,7 @@ module nmt_sched
   assign evq.now = now_q;
 
   assign init_done = rst_n && !walking_q && flows.init_done && tenants.init_done &&
-      ft_evt.init_done && vt.init_done && sh.init_done;
+      ft_evt.init_done && vt.init_done && sh.init_done && rel.init_done;
   assign ctl.sched_init_done = init_done;
 
   // --------------------------------------------------------------------------
@@ -169,7 +187,11 @@ module nmt_sched
       .wr_data(table_wr_data)
   );
 
-  assign table_wr_en   = walking_q || (init_done && state_q == SQ_WRITE_BACK);
+  // The record waits for the bucket outcome of its grant before it is
+  // written back.
+  logic grant_pending_q;
+
+  assign table_wr_en   = walking_q || (init_done && state_q == SQ_WRITE_BACK && !grant_pending_q);
   assign table_wr_addr = walking_q ? walk_addr_q : tenant_addr_t'(tenant_q);
   assign table_wr_data = walking_q ? '0 : record_q;
 
@@ -299,26 +321,54 @@ module nmt_sched
   logic take_decision;
   logic idle;
 
+  // Releases come after the command and the refill outcomes of their cycle
+  // and before its event. No input is applied, and no decision issued,
+  // while a release visible at or before its cycle may still be unknown:
+  // the bound is the next queued release or the release list's horizon.
+  logic   release_due;
+  logic   release_first;
+  logic   event_first;
+  logic   take_release;
+  cycle_t release_bound;
+
+  assign release_bound = rel.rel_valid ? rel.rel_cycle : rel.horizon;
+  assign release_due = rel.rel_valid && cycle_le(rel.rel_cycle, now_q);
+
   assign idle = (state_q == SQ_IDLE) && init_done;
   assign event_due = evq.event_valid && cycle_le(evq.event_head.due, now_q);
   assign outcome_due = outcome_valid && cycle_le(outcome_head.due, now_q);
   assign command_due = command_valid && cycle_le(command_head.due, now_q);
-  assign caught_up = !event_due && !outcome_due && !command_due;
+  assign caught_up = !event_due && !outcome_due && !command_due && !release_due &&
+      !cycle_le(release_bound, now_q);
 
   assign command_before_outcome = !outcome_due || cycle_le(command_head.due, outcome_head.due);
   assign command_before_event = !event_due || cycle_le(command_head.due, evq.event_head.due);
-  assign command_first = command_before_outcome && command_before_event;
-  assign outcome_first = !event_due || cycle_le(outcome_head.due, evq.event_head.due);
+  assign command_first = command_before_outcome && command_before_event &&
+      (!release_due || cycle_le(command_head.due, rel.rel_cycle));
+  assign outcome_first = (!event_due || cycle_le(outcome_head.due, evq.event_head.due)) &&
+      (!command_due || !cycle_le(command_head.due, outcome_head.due)) &&
+      (!release_due || cycle_le(outcome_head.due, rel.rel_cycle));
+  assign release_first = (!command_due || !cycle_le(command_head.due, rel.rel_cycle)) &&
+      (!outcome_due || !cycle_le(outcome_head.due, rel.rel_cycle)) &&
+      (!event_due || cycle_le(rel.rel_cycle, evq.event_head.due));
+  assign event_first = (!command_due || !cycle_le(command_head.due, evq.event_head.due)) &&
+      (!outcome_due || !cycle_le(outcome_head.due, evq.event_head.due)) &&
+      (!release_due || !cycle_le(rel.rel_cycle, evq.event_head.due));
 
-  assign take_command = idle && command_due && command_first;
-  assign take_outcome = idle && !take_command && outcome_due && outcome_first;
-  assign take_event = idle && !take_command && event_due && !take_outcome;
+  assign take_command = idle && command_due && command_first &&
+      cycle_le(command_head.due, release_bound);
+  assign take_outcome = idle && outcome_due && outcome_first &&
+      cycle_le(outcome_head.due, release_bound);
+  assign take_release = idle && release_due && release_first;
+  assign take_event = idle && event_due && event_first &&
+      !cycle_le(release_bound, evq.event_head.due);
   assign take_decision = idle && caught_up && root.take_valid && tenants_quiet &&
       evq.grant_room && (outcome_level < LEVEL_W'(OUTCOME_DEPTH - 1));
 
   assign command_pop = take_command;
   assign evq.event_pop = take_event;
   assign outcome_pop = take_outcome;
+  assign rel.rel_ready = take_release;
 
   // --------------------------------------------------------------------------
   // Job registers
@@ -346,6 +396,57 @@ module nmt_sched
   inv_rate_t                  cmd_pace_q;
   logic                       request_done_q;
   class_count_t               class_count_q     [CLASSES];
+
+  // Pacing and token waits
+  len_t                       served_len_q;
+  logic                       activation_q;
+  time_ns_t                   grant_ceil_q;
+  logic                       grant_due_q;
+  release_t                   wait_release_q;
+
+  // --------------------------------------------------------------------------
+  // Logical cycle and its time base
+  // --------------------------------------------------------------------------
+  // The release list follows the cycle of the job in hand, or of the oldest
+  // input waiting, and every job reads the time base of its own cycle.
+  cycle_t front_request;
+  cycle_t front_cycle;
+  time_t  front_time;
+  logic   time_load_q;
+
+  always_comb begin
+    front_request = now_q;
+    if (state_q != SQ_IDLE) begin
+      front_request = job_time_q;
+    end else begin
+      if (release_due && cycle_le(rel.rel_cycle, front_request)) begin
+        front_request = rel.rel_cycle;
+      end
+      if (event_due && cycle_le(evq.event_head.due, front_request)) begin
+        front_request = evq.event_head.due;
+      end
+      if (outcome_due && cycle_le(outcome_head.due, front_request)) begin
+        front_request = outcome_head.due;
+      end
+      if (command_due && cycle_le(command_head.due, front_request)) begin
+        front_request = command_head.due;
+      end
+    end
+  end
+
+  nmt_sched_release_time u_past (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .now      (now_q),
+      .time_now (regs.time_now),
+      .req_cycle(front_request),
+      .rsp_cycle(front_cycle),
+      .rsp_time (front_time)
+  );
+
+  assign rel.front_cycle = front_cycle;
+  assign rel.front_time  = front_time;
+  assign rel.time_inc    = regs.time_inc;
 
   // --------------------------------------------------------------------------
   // Event classification
@@ -378,7 +479,41 @@ module nmt_sched
     end else begin
       event_unexpected = 1'b1;
     end
+
+    // A released flow is a new backlog whatever its event fields say
+    if (job_kind_q == JOB_RELEASE) begin
+      event_backlog    = BACKLOG_NEW;
+      event_coalesced  = 1'b0;
+      event_unexpected = 1'b0;
+    end
   end
+
+  // --------------------------------------------------------------------------
+  // Pacing check and head placement
+  // --------------------------------------------------------------------------
+  // A paced flow that becomes backlogged first has its release time checked
+  // by the shaper. An unpaced flow is always due, and a released flow has
+  // already waited.
+  logic     event_accepted;
+  logic     pace_check;
+  logic     shaper_waited;
+  logic     becomes_head;
+  logic     becomes_head_read;
+  release_t now_release;
+
+  assign event_accepted = status_q.added && !(event_empty && !event_post_grant) &&
+      (event_empty || event_len_ok) && !event_unexpected;
+  assign pace_check = (tags_q.inv_rate != '0) && (job_kind_q != JOB_RELEASE) &&
+      (event_backlog != BACKLOG_NONE);
+  assign shaper_waited = sh.rsp_valid && (sh.rsp_ctx == CTX_W'(CTX_WAIT));
+  assign now_release = {job_now_q, PACE_SHIFT_W'(0)};
+
+  // A flow becomes the head of an inactive tenant, or of a waiting tenant
+  // whose head was withdrawn.
+  assign becomes_head = (record_q.phase == TENANT_INACTIVE) ||
+      ((record_q.phase == TENANT_WAITING) && !record_q.head_valid);
+  assign becomes_head_read = (table_rd_data.phase == TENANT_INACTIVE) ||
+      ((table_rd_data.phase == TENANT_WAITING) && !table_rd_data.head_valid);
 
   // --------------------------------------------------------------------------
   // Deferral test
@@ -532,6 +667,12 @@ module nmt_sched
     ft_cmd.link_flow          = flow_q;
     ft_cmd.link_tenant        = tenant_q;
 
+    // Release list
+    rel.push_valid            = 1'b0;
+    rel.push_kind             = REL_FLOW;
+    rel.push_id               = entry_id_t'(flow_q);
+    rel.push_time             = tags_q.next_release;
+
     // Root and grant FIFO
     root.dec_valid            = 1'b0;
     root.charge_valid         = 1'b0;
@@ -592,7 +733,7 @@ module nmt_sched
 
       SQ_EV_CLASSIFY: begin
         if (status_q.added && !(event_empty && !event_post_grant) &&
-            (event_empty || event_len_ok) &&
+            (event_empty || event_len_ok) && !pace_check &&
             ((event_backlog == BACKLOG_NEW) || (event_backlog == BACKLOG_CONTINUED))) begin
           vt.req_valid       = 1'b1;
           vt.req_op          = VT_TAG;
@@ -600,14 +741,51 @@ module nmt_sched
           vt.req_len         = event_q.len;
           vt.req_inv_weight  = tags_q.inv_weight;
           vt.req_new_backlog = event_backlog == BACKLOG_NEW;
-          vt.req_clamp       = table_rd_data.phase == TENANT_INACTIVE;
+          vt.req_clamp       = becomes_head_read;
         end
+      end
+
+      // Release time: the later of the stored time and now on a new backlog,
+      // advanced by the granted frame after a grant
+      SQ_EV_PACE: begin
+        sh.req_valid       = !request_done_q;
+        sh.req_op          = SH_PACE;
+        sh.req_now         = job_now_q;
+        sh.req_release     = tags_q.next_release;
+        sh.req_len         = (event_backlog == BACKLOG_NEW) ? '0 : served_len_q;
+        sh.req_inv_rate    = tags_q.inv_rate;
+        sh.req_new_backlog = event_backlog == BACKLOG_NEW;
+        sh.req_ctx         = CTX_W'(CTX_WAIT);
+      end
+
+      SQ_EV_RETAG: begin
+        vt.req_valid       = 1'b1;
+        vt.req_op          = VT_TAG;
+        vt.req_tag         = tags_q.finish;
+        vt.req_len         = event_q.len;
+        vt.req_inv_weight  = tags_q.inv_weight;
+        vt.req_new_backlog = event_backlog == BACKLOG_NEW;
+        vt.req_clamp       = becomes_head;
+      end
+
+      SQ_EV_WAIT: begin
+        ft_evt.write_valid        = phase_0;
+        ft_evt.write_len_en       = 1'b1;
+        ft_evt.write_status.state = FS_WAITING;
+        ft_evt.rekey_wr_valid     = phase_0;
+      end
+
+      SQ_EV_LIST: begin
+        rel.push_valid = 1'b1;
+        rel.push_kind  = REL_FLOW;
+        rel.push_id    = entry_id_t'(flow_q);
+        rel.push_time  = tags_q.next_release;
       end
 
       SQ_EV_WRITE: begin
         ft_evt.write_valid        = phase_0;
         ft_evt.write_len_en       = 1'b1;
-        ft_evt.write_status.state = (record_q.phase == TENANT_INACTIVE) ? FS_HEAD : FS_LISTED;
+        ft_evt.write_status.state = becomes_head ? FS_HEAD : FS_LISTED;
         ft_evt.rekey_wr_valid     = phase_0;
         if (phase_0 && (record_q.phase == TENANT_INACTIVE)) begin
           vt.req_valid       = 1'b1;
@@ -624,6 +802,7 @@ module nmt_sched
       SQ_EV_IDLE: begin
         ft_evt.write_valid        = phase_0;
         ft_evt.write_status.state = FS_IDLE;
+        ft_evt.rekey_wr_valid     = phase_0 && (tags_q.inv_rate != '0);
       end
 
       SQ_EV_PUSH: begin
@@ -634,6 +813,21 @@ module nmt_sched
             rank: tag_key(tags_q.finish),
             key: tag_key(tags_q.start)
         };
+      end
+
+      // Bucket filled at a new backlog of the tenant
+      SQ_ACT_FILL: begin
+        sh.req_valid = !request_done_q;
+        sh.req_op    = SH_FILL;
+        sh.req_len   = '0;
+        sh.req_ctx   = CTX_W'(CTX_WAIT);
+      end
+
+      SQ_ACT_WAIT: begin
+        rel.push_valid = 1'b1;
+        rel.push_kind  = REL_TENANT;
+        rel.push_id    = entry_id_t'(tenant_q);
+        rel.push_time  = wait_release_q;
       end
 
       SQ_ACT_PUSH: begin
@@ -693,6 +887,7 @@ module nmt_sched
         vt.req_sigma = record_q.sigma;
         sh.req_valid = 1'b1;
         sh.req_op    = SH_FILL;
+        sh.req_ctx   = CTX_W'(CTX_GRANT);
       end
 
       SQ_RF_READ: vt.req_valid = 1'b1;
@@ -753,6 +948,7 @@ module nmt_sched
       root.charge_valid        = 1'b0;
       evq.grant_push           = 1'b0;
       table_rd_en              = 1'b0;
+      rel.push_valid           = 1'b0;
     end
   end
 
@@ -777,12 +973,18 @@ module nmt_sched
   // --------------------------------------------------------------------------
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state_q        <= SQ_IDLE;
-      request_done_q <= 1'b0;
+      state_q         <= SQ_IDLE;
+      request_done_q  <= 1'b0;
+      grant_pending_q <= 1'b0;
       for (int unsigned index = 0; index < CLASSES; index++) begin
         class_count_q[index] <= '0;
       end
     end else begin
+      if (state_q == SQ_DC_CHARGE) begin
+        grant_pending_q <= 1'b1;
+      end else if (sh.rsp_valid && (sh.rsp_ctx == CTX_W'(CTX_GRANT))) begin
+        grant_pending_q <= 1'b0;
+      end
       unique case (state_q)
         SQ_IDLE: begin
           request_done_q <= 1'b0;
@@ -790,6 +992,8 @@ module nmt_sched
             state_q <= SQ_CMD_READ;
           end else if (take_outcome) begin
             state_q <= SQ_OC_TENANT;
+          end else if (take_release) begin
+            state_q <= (rel.rel_kind == REL_TENANT) ? SQ_OC_TENANT : SQ_EV_LOOKUP;
           end else if (take_event) begin
             state_q <= SQ_EV_LOOKUP;
           end else if (take_decision) begin
@@ -842,11 +1046,43 @@ module nmt_sched
         SQ_EV_CLASSIFY: begin
           if (vt.req_valid) begin
             state_q <= SQ_EV_TAG;
+          end else if (event_accepted && pace_check) begin
+            state_q <= SQ_EV_PACE;
           end else if (status_q.added && (event_backlog == BACKLOG_EMPTY) && !event_unexpected &&
                        !(event_empty && !event_post_grant)) begin
             state_q <= SQ_EV_IDLE;
           end else begin
             state_q <= SQ_IDLE;
+          end
+        end
+
+        SQ_EV_PACE: begin
+          if (sh.req_valid && sh.req_ready) begin
+            request_done_q <= 1'b1;
+          end
+          if (shaper_waited) begin
+            request_done_q <= 1'b0;
+            if (event_backlog == BACKLOG_EMPTY) begin
+              state_q <= SQ_EV_IDLE;
+            end else if (sh.rsp_due) begin
+              state_q <= SQ_EV_RETAG;
+            end else begin
+              state_q <= SQ_EV_WAIT;
+            end
+          end
+        end
+
+        SQ_EV_RETAG: state_q <= SQ_EV_TAG;
+
+        SQ_EV_WAIT: begin
+          if (phase_0) begin
+            state_q <= SQ_EV_LIST;
+          end
+        end
+
+        SQ_EV_LIST: begin
+          if (rel.push_ready) begin
+            state_q <= refill_after_q ? SQ_RF_READ : SQ_IDLE;
           end
         end
 
@@ -858,7 +1094,11 @@ module nmt_sched
 
         SQ_EV_WRITE: begin
           if (phase_0) begin
-            state_q <= (record_q.phase == TENANT_INACTIVE) ? SQ_ACT_TAG : SQ_EV_PUSH;
+            if (record_q.phase == TENANT_INACTIVE) begin
+              state_q <= SQ_ACT_TAG;
+            end else begin
+              state_q <= becomes_head ? SQ_WRITE_BACK : SQ_EV_PUSH;
+            end
           end
         end
 
@@ -875,9 +1115,35 @@ module nmt_sched
         end
 
         // Tenant listed in its class
+        // A new backlog fills the bucket and waits while the tokens are
+        // negative. A refill outcome waits with the release time of the
+        // last grant unless that time is due.
         SQ_ACT_TAG: begin
           if (vtime_waited) begin
-            state_q <= SQ_ACT_PUSH;
+            if (activation_q && record_q.shaped) begin
+              state_q <= SQ_ACT_FILL;
+            end else if (!activation_q && (job_kind_q == JOB_OUTCOME) && record_q.shaped &&
+                         record_q.grant_wait && !grant_due_q) begin
+              state_q <= SQ_ACT_WAIT;
+            end else begin
+              state_q <= SQ_ACT_PUSH;
+            end
+          end
+        end
+
+        SQ_ACT_FILL: begin
+          if (sh.req_valid && sh.req_ready) begin
+            request_done_q <= 1'b1;
+          end
+          if (shaper_waited) begin
+            request_done_q <= 1'b0;
+            state_q        <= sh.rsp_wait ? SQ_ACT_WAIT : SQ_ACT_PUSH;
+          end
+        end
+
+        SQ_ACT_WAIT: begin
+          if (rel.push_ready) begin
+            state_q <= SQ_WRITE_BACK;
           end
         end
 
@@ -894,7 +1160,7 @@ module nmt_sched
         SQ_OC_CHOOSE: begin
           if (table_rd_data.head_valid) begin
             state_q <= SQ_ACT_TAG;
-          end else if (table_rd_data.flow_count != '0) begin
+          end else if ((table_rd_data.flow_count != '0) && (job_kind_q != JOB_RELEASE)) begin
             state_q <= SQ_RF_READ;
           end else begin
             state_q <= SQ_WRITE_BACK;
@@ -972,7 +1238,11 @@ module nmt_sched
           end
         end
 
-        SQ_WRITE_BACK: state_q <= SQ_IDLE;
+        SQ_WRITE_BACK: begin
+          if (!grant_pending_q) begin
+            state_q <= SQ_IDLE;
+          end
+        end
 
         default: state_q <= SQ_IDLE;
       endcase
@@ -983,7 +1253,14 @@ module nmt_sched
   // Job data
   // --------------------------------------------------------------------------
   always_ff @(posedge clk) begin
+    if (take_command || take_outcome || take_release || take_event || take_decision) begin
+      activation_q <= 1'b0;
+    end
+    if (time_load_q) begin
+      job_now_q <= front_time;
+    end
     if (take_command) begin
+      job_kind_q       <= JOB_COMMAND;
       job_time_q       <= command_head.due;
       job_now_q        <= command_head.now;
       cmd_op_q         <= command_head.op;
@@ -998,18 +1275,30 @@ module nmt_sched
       cmd_pace_q       <= command_head.pace_inv_rate;
     end
     if (take_outcome) begin
+      job_kind_q        <= JOB_OUTCOME;
       job_time_q        <= outcome_head.due;
       tenant_q          <= outcome_head.tenant;
       refill_decision_q <= 1'b0;
     end
+    if (take_release) begin
+      job_kind_q        <= JOB_RELEASE;
+      job_time_q        <= rel.rel_cycle;
+      tenant_q          <= tenant_id_t'(rel.rel_id);
+      flow_q            <= flow_id_t'(rel.rel_id);
+      event_q.flow      <= flow_id_t'(rel.rel_id);
+      event_q.flags     <= '0;
+      refill_after_q    <= 1'b0;
+      refill_decision_q <= 1'b0;
+    end
     if (take_event) begin
+      job_kind_q     <= JOB_EVENT;
       job_time_q     <= evq.event_head.due;
-      job_now_q      <= regs.time_now;
       event_q        <= evq.event_head.evt;
       flow_q         <= evq.event_head.evt.flow;
       refill_after_q <= 1'b0;
     end
     if (take_decision) begin
+      job_kind_q    <= JOB_DECISION;
       job_time_q    <= now_q;
       job_now_q     <= regs.time_now;
       class_q       <= root.take_class;
@@ -1026,6 +1315,7 @@ module nmt_sched
           if (cmd_op_q == CMD_CFG_TENANT) begin
             record_q.inv_weight <= cmd_inv_weight_q;
             record_q.sigma      <= cmd_sigma_q;
+            record_q.shaped     <= cmd_rate_q != '0;
             if (!record_q.configured) begin
               record_q.configured <= 1'b1;
               record_q.phase      <= TENANT_INACTIVE;
@@ -1039,13 +1329,21 @@ module nmt_sched
       end
 
       SQ_EV_RECORD: begin
-        status_q <= ft_evt.lookup_rsp_status;
-        tenant_q <= ft_evt.lookup_rsp_tenant;
-        tags_q   <= ft_evt.rekey_rsp_tags;
+        status_q     <= ft_evt.lookup_rsp_status;
+        tenant_q     <= ft_evt.lookup_rsp_tenant;
+        tags_q       <= ft_evt.rekey_rsp_tags;
+        served_len_q <= ft_evt.lookup_rsp_len;
+        if (job_kind_q == JOB_RELEASE) begin
+          event_q.len <= ft_evt.lookup_rsp_len;
+        end
       end
 
       SQ_EV_CLASSIFY: begin
         record_q <= table_rd_data;
+        if ((tags_q.inv_rate == '0) && (event_backlog == BACKLOG_NEW) &&
+            (job_kind_q != JOB_RELEASE) && (tags_q.next_release < now_release)) begin
+          tags_q.next_release <= now_release;
+        end
         refill_after_q <= event_post_grant && (table_rd_data.phase == TENANT_DEFERRED) &&
             (table_rd_data.deferred_flow == flow_q);
         refill_decision_q <= 1'b0;
@@ -1058,10 +1356,17 @@ module nmt_sched
         end
       end
 
+      SQ_EV_PACE: begin
+        if (shaper_waited) begin
+          tags_q.next_release <= sh.rsp_release;
+        end
+      end
+
       SQ_EV_WRITE: begin
         if (phase_0) begin
-          status_q.state <= (record_q.phase == TENANT_INACTIVE) ? FS_HEAD : FS_LISTED;
-          if (record_q.phase == TENANT_INACTIVE) begin
+          status_q.state <= becomes_head ? FS_HEAD : FS_LISTED;
+          activation_q   <= record_q.phase == TENANT_INACTIVE;
+          if (becomes_head) begin
             record_q.head_valid                  <= 1'b1;
             record_q.head_flow                   <= flow_q;
             record_q.head_len                    <= event_q.len;
@@ -1079,9 +1384,23 @@ module nmt_sched
       end
 
       SQ_ACT_TAG: begin
+        grant_due_q    <= grant_ceil_q <= job_now_q[TIME_W-1:TIME_FRAC_W];
+        wait_release_q <= record_q.grant_release;
         if (vtime_waited) begin
           record_q.finish <= vt.rsp_finish;
           vtime_key_q     <= vt.rsp_start_key;
+        end
+      end
+
+      SQ_ACT_FILL: begin
+        if (shaper_waited) begin
+          wait_release_q <= sh.rsp_release;
+        end
+      end
+
+      SQ_ACT_WAIT: begin
+        if (rel.push_ready) begin
+          record_q.phase <= TENANT_WAITING;
         end
       end
 
@@ -1093,9 +1412,12 @@ module nmt_sched
 
       SQ_OC_CHOOSE: begin
         record_q <= table_rd_data;
-        if (!table_rd_data.head_valid && table_rd_data.flow_count == '0) begin
+        if (!table_rd_data.head_valid &&
+            (table_rd_data.flow_count == '0 || job_kind_q == JOB_RELEASE)) begin
           record_q.phase <= TENANT_INACTIVE;
         end
+        grant_ceil_q <= table_rd_data.grant_release[RELEASE_W-1:RELEASE_FRAC_W] +
+            TIME_NS_W'(table_rd_data.grant_release[RELEASE_FRAC_W-1:0] != '0);
       end
 
       SQ_DC_RESULT: begin
@@ -1150,6 +1472,20 @@ module nmt_sched
 
       default: ;
     endcase
+
+    // Bucket outcome of the grant
+    if (sh.rsp_valid && (sh.rsp_ctx == CTX_W'(CTX_GRANT))) begin
+      record_q.grant_wait    <= sh.rsp_wait;
+      record_q.grant_release <= sh.rsp_release;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      time_load_q <= 1'b0;
+    end else begin
+      time_load_q <= take_outcome || take_release || take_event;
+    end
   end
 
   // --------------------------------------------------------------------------
@@ -1163,10 +1499,10 @@ module nmt_sched
 
   always_comb begin
     error_d = '0;
-    if (state_q == SQ_EV_LOOKUP && !event_in_range) begin
+    if (state_q == SQ_EV_LOOKUP && !event_in_range && (job_kind_q != JOB_RELEASE)) begin
       error_d[ERR_EVT_FLOW] = 1'b1;
     end
-    if (state_q == SQ_EV_CLASSIFY) begin
+    if (state_q == SQ_EV_CLASSIFY && (job_kind_q != JOB_RELEASE)) begin
       if (!status_q.added) begin
         error_d[ERR_EVT_FLOW] = 1'b1;
       end else if (event_empty && !event_post_grant) begin

@@ -23,11 +23,12 @@ package nmt_sched_pkg;
   // --------------------------------------------------------------------------
   // Tenant record
   // --------------------------------------------------------------------------
-  typedef enum logic [1:0] {
-    TENANT_INACTIVE  = 2'd0,
-    TENANT_LISTED    = 2'd1,
-    TENANT_REFILLING = 2'd2,
-    TENANT_DEFERRED  = 2'd3
+  typedef enum logic [2:0] {
+    TENANT_INACTIVE  = 3'd0,
+    TENANT_LISTED    = 3'd1,
+    TENANT_REFILLING = 3'd2,
+    TENANT_DEFERRED  = 3'd3,
+    TENANT_WAITING   = 3'd4
   } tenant_phase_e;
 
   localparam int unsigned FLOW_COUNT_W = $clog2(MAX_CHILDREN + 1);
@@ -48,6 +49,9 @@ package nmt_sched_pkg;
     inv_weight_t   head_inv_weight;
     flow_id_t      deferred_flow;
     flow_count_t   flow_count;
+    logic          shaped;
+    logic          grant_wait;
+    logic [TIME_NS_W+RELEASE_FRAC_W-1:0] grant_release;
   } tenant_rec_t;
 
   localparam int unsigned TENANT_REC_W = $bits(tenant_rec_t);
@@ -92,8 +96,9 @@ package nmt_sched_pkg;
   localparam int unsigned CTX_W = 2;
 
   typedef enum logic [CTX_W-1:0] {
-    CTX_NONE = 2'd0,
-    CTX_WAIT = 2'd1
+    CTX_NONE  = 2'd0,
+    CTX_WAIT  = 2'd1,
+    CTX_GRANT = 2'd2
   } sched_ctx_e;
 
   // List key of a stored tag
