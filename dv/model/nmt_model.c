@@ -4,6 +4,7 @@
  */
 #include "nmt_model.h"
 
+#include "bucket_check.h"
 #include "fluid_check.h"
 
 #include <stdarg.h>
@@ -129,6 +130,7 @@ typedef struct {
   uint64_t due_ns;
   uint64_t stamp;
   uint64_t due_cycle;
+  uint32_t ahead;
 } rentry_t;
 
 typedef struct {
@@ -145,6 +147,32 @@ typedef struct {
   uint32_t tenant;
   uint64_t due;
 } refill_t;
+
+/* A release waiting for the decision after it, for the release bound */
+typedef struct {
+  int      tenant_entry;
+  uint32_t id;
+  uint32_t cls;
+  uint64_t due_ns;
+  uint32_t ahead;
+  uint64_t due_cycle;
+  uint64_t visible;
+} armed_t;
+
+/* A release chosen by the decision after it, handed to the scoreboard */
+typedef struct {
+  int      tenant_entry;
+  uint32_t id;
+  uint64_t due_ns;
+  uint32_t ahead;
+  uint64_t visible;
+  uint64_t decision;
+  int      gate_held;
+  int      fast_time;
+  int64_t  late;
+} bound_t;
+
+#define NS_RING_SIZE (1u << 18)
 
 typedef struct {
   uint32_t flows;
@@ -190,6 +218,23 @@ typedef struct {
   /* Optional fluid-share checker fed in visibility order */
   fluid_check_t *fluid;
   uint64_t       fluid_failures;
+
+  /* Optional token-bucket and pacing checker, fed with commands and events
+   * in visibility order and with the design's grants by the scoreboard */
+  bucket_check_t *bucket;
+  uint64_t        bucket_failures;
+
+  /* Release bound: whole ns of recent cycles, the last cycle in which each
+   * class could not take part as the highest class, releases waiting for
+   * their next decision and the ones that decision chose */
+  uint64_t *ns_ring;
+  uint64_t  last_fast;
+  uint64_t  gate_broken[NMT_CLASSES];
+  armed_t  *armed;
+  uint32_t  armed_count;
+  uint32_t  armed_size;
+  bound_t   bound[2];
+  uint32_t  bound_count;
 
   /* Posted inputs */
   input_t  *input;
@@ -481,6 +526,7 @@ static uint64_t release_push(int tenant_entry, uint32_t id, u128 release) {
   entry.due_ns = ceil_release(release);
   entry.stamp = ++model.seq;
   entry.due_cycle = 0;
+  entry.ahead = 0;
   heap_push_entry(entry);
   return entry.stamp;
 }
@@ -490,6 +536,7 @@ static void mark_due(void) {
     rentry_t entry = heap_pop_entry();
 
     entry.due_cycle = model.cycle;
+    entry.ahead = model.due_count;
     if (model.due_count == model.due_size) {
       uint32_t  size = model.due_size ? 2 * model.due_size : 1024;
       rentry_t *grown = (rentry_t *)malloc(size * sizeof(rentry_t));
@@ -751,6 +798,32 @@ static void apply_release(const rentry_t *entry) {
   }
 }
 
+/* A release that made its flow or tenant ready waits for the next decision */
+static void arm_release(const rentry_t *entry) {
+  armed_t record;
+
+  if (entry->tenant_entry) {
+    if (model.tenant[entry->id].state != NMT_TENANT_LISTED) return;
+    record.cls = model.tenant[entry->id].cls;
+  } else {
+    mflow_t *f = &model.flow[entry->id];
+
+    if (f->state != NMT_FLOW_LISTED && f->state != NMT_FLOW_HEAD) return;
+    record.cls = model.tenant[f->tenant].cls;
+  }
+  record.tenant_entry = entry->tenant_entry;
+  record.id = entry->id;
+  record.due_ns = entry->due_ns;
+  record.ahead = entry->ahead;
+  record.due_cycle = entry->due_cycle;
+  record.visible = model.cycle;
+  if (model.armed_count == model.armed_size) {
+    model.armed_size = model.armed_size ? 2 * model.armed_size : 256;
+    model.armed = (armed_t *)realloc(model.armed, model.armed_size * sizeof(armed_t));
+  }
+  model.armed[model.armed_count++] = record;
+}
+
 static void release_step(void) {
   rentry_t *head;
   uint64_t  visible;
@@ -769,6 +842,7 @@ static void release_step(void) {
     model.due_head = (model.due_head + 1) % model.due_size;
     model.due_count--;
     apply_release(&entry);
+    arm_release(&entry);
   }
 }
 
@@ -1205,6 +1279,44 @@ static void flush_tenant(uint32_t id) {
   t->flow_count = 0;
 }
 
+/* The token-bucket checker follows the shaping and pacing that the commands
+ * program and the backlog that the events report, never the model's tags */
+static void bucket_command(uint32_t op, const uint32_t *a) {
+  int rc = BUCKET_OK;
+
+  if (!model.bucket) return;
+  switch (op) {
+    case NMT_CMD_CFG_TENANT:
+      rc = bucket_set_tenant(model.bucket, a[0], a[1], a[4], a[6]);
+      break;
+    case NMT_CMD_ADD_FLOW:
+      rc = bucket_add_flow(model.bucket, a[0], a[1], a[3]);
+      break;
+    case NMT_CMD_MOVE_FLOW:
+      rc = bucket_move_flow(model.bucket, a[0], a[1]);
+      break;
+    case NMT_CMD_SET_FLOW_RATE:
+      rc = bucket_set_pacing(model.bucket, a[0], a[1]);
+      break;
+    case NMT_CMD_SET_TENANT_RATE:
+      rc = bucket_set_tenant(model.bucket, a[0], model.tenant[a[0]].cls, a[1], a[3]);
+      break;
+    default:
+      break;
+  }
+  if (rc != BUCKET_OK) model.bucket_failures++;
+}
+
+static void bucket_event(uint32_t id, uint32_t flags) {
+  int      post = (flags & NMT_EVT_POST_GRANT) != 0;
+  int      empty = (flags & NMT_EVT_EMPTY) != 0;
+  uint32_t frac = (uint32_t)(model.time & ((1u << TIME_FRAC) - 1));
+
+  if (!model.bucket || (post && !empty)) return;
+  if (bucket_backlog(model.bucket, id, !post, now_ns(), frac) != BUCKET_OK)
+    model.bucket_failures++;
+}
+
 static int apply_command(const uint32_t *arg) {
   uint32_t        op = arg[0];
   const uint32_t *a = arg + 1;
@@ -1214,6 +1326,7 @@ static int apply_command(const uint32_t *arg) {
     model.errors |= 1u << NMT_ERR_CMD_REFUSED;
     return status;
   }
+  bucket_command(op, a);
 
   switch (op) {
     case NMT_CMD_CFG_TENANT:
@@ -1309,6 +1422,44 @@ static int must_defer(const mtenant_t *t, const mflow_t *h, uint32_t *left_liste
          key_lt(shortest_key, key_of(model.flow[best].finish));
 }
 
+/* Release bound of section 6.11 for the releases that this decision is the
+ * first decision after. Only the ones it chooses are bounded, and only while
+ * their class was the highest that could take part from the release on. The
+ * decision is on time when the cycle 2k before it is not past ceil(R) + 60
+ * ns, and otherwise late by the cycles between that cycle and the last one
+ * that is not. */
+static uint64_t ns_of(uint64_t cycle) { return model.ns_ring[cycle % NS_RING_SIZE]; }
+
+static void bound_releases(uint32_t cls, uint32_t tenant, uint32_t flow) {
+  model.bound_count = 0;
+  for (uint32_t k = 0; k < model.armed_count; k++) {
+    const armed_t *r = &model.armed[k];
+    bound_t       *b;
+    uint64_t       limit = r->due_ns + 60;
+    uint64_t       span = 2 * (uint64_t)r->ahead;
+    uint64_t       last;
+
+    if (r->tenant_entry ? r->id != tenant : r->id != flow) continue;
+    if (model.bound_count == 2) break;
+    b = &model.bound[model.bound_count++];
+    b->tenant_entry = r->tenant_entry;
+    b->id = r->id;
+    b->due_ns = r->due_ns;
+    b->ahead = r->ahead;
+    b->visible = r->visible;
+    b->decision = model.cycle;
+    b->gate_held = model.gate_broken[cls] < r->visible;
+    b->fast_time = model.last_fast >= r->due_cycle;
+    b->late = 0;
+    if (span >= model.cycle || span + 1 >= NS_RING_SIZE) continue;
+    last = model.cycle - span;
+    if (ns_of(last) <= limit) continue;
+    while (last > 0 && model.cycle - last + 1 < NS_RING_SIZE && ns_of(last) > limit) last--;
+    b->late = (int64_t)(model.cycle - span - last);
+  }
+  model.armed_count = 0;
+}
+
 static int decide(uint32_t *flow, uint32_t *class_id, uint32_t *len, unsigned long long *time_ns) {
   uint32_t   k;
   mclass_t  *c;
@@ -1340,6 +1491,7 @@ static int decide(uint32_t *flow, uint32_t *class_id, uint32_t *len, unsigned lo
   *time_ns = now_ns();
   h->state = NMT_FLOW_IN_SERVICE;
   if (model.fluid && fluid_grant(model.fluid, hid, h->len) != FLUID_OK) model.fluid_failures++;
+  bound_releases(k, tid, hid);
 
   /* Tenant charges */
   t->vtime += sigma_tag(h->len, t->sigma);
@@ -1382,6 +1534,7 @@ static void begin_cycle(void) {
     uint32_t inc = model.inc_history[(model.cycle - 2) % 4];
 
     model.time += inc;
+    if (inc > NMT_INC_RESET) model.last_fast = model.cycle;
     for (uint32_t k = 0; k < NMT_CLASSES; k++) {
       mclass_t *c = &model.cls[k];
 
@@ -1389,6 +1542,7 @@ static void begin_cycle(void) {
       if (c->tokens > ((s128)c->burst << RATE_FRAC)) c->tokens = (s128)c->burst << RATE_FRAC;
     }
   }
+  model.ns_ring[model.cycle % NS_RING_SIZE] = now_ns();
   mark_due();
 }
 
@@ -1444,6 +1598,10 @@ static void apply_input(input_t *in) {
       c->rate = a[3];
       c->burst = a[4];
       c->limit = a[5];
+      if (model.bucket &&
+          bucket_set_class(model.bucket, a[0], c->shaping ? c->rate : 0, c->burst,
+                           BUCKET_CLASS_FRAMES) != BUCKET_OK)
+        model.bucket_failures++;
       break;
     }
     case IN_PAUSE:
@@ -1457,6 +1615,7 @@ static void apply_input(input_t *in) {
       break;
     case IN_EVENT:
       in->result = apply_event(a[0], a[1], a[2]);
+      if (in->result < 0) bucket_event(a[0], a[2]);
       break;
     case IN_COMPLETION:
       in->result = apply_completion(a[0], a[1]);
@@ -1486,6 +1645,14 @@ static void run_step(int step) {
   if (step == STEP_REGISTER) model.inc_history[model.cycle % 4] = model.increment;
   if (step == STEP_COMPLETION && model.possible_since == UINT64_MAX && any_class_may_take_part())
     model.possible_since = model.cycle;
+  if (step == STEP_COMPLETION) {
+    uint32_t first = NMT_CLASSES;
+
+    for (uint32_t k = 0; k < NMT_CLASSES && first == NMT_CLASSES; k++)
+      if (class_may_take_part(&model.cls[k])) first = k;
+    for (uint32_t k = 0; k < NMT_CLASSES; k++)
+      if (k != first) model.gate_broken[k] = model.cycle;
+  }
 }
 
 /* Runs every step up to (cycle, step), the decision step excepted */
@@ -1546,6 +1713,8 @@ static void free_model(void) {
   free(model.refill);
   free(model.input);
   free(model.heap);
+  free(model.ns_ring);
+  free(model.armed);
   for (uint32_t k = 0; k < NMT_CLASSES; k++) free(model.cls[k].charges);
   memset(&model, 0, sizeof(model));
 }
@@ -1557,6 +1726,7 @@ int nmt_model_init(uint32_t flows, uint32_t tenants) {
   model.tenants = tenants;
   model.flow = (mflow_t *)calloc(flows, sizeof(mflow_t));
   model.tenant = (mtenant_t *)calloc(tenants, sizeof(mtenant_t));
+  model.ns_ring = (uint64_t *)calloc(NS_RING_SIZE, sizeof(uint64_t));
   for (uint32_t i = 0; i < flows; i++) {
     model.flow[i].prev = NONE;
     model.flow[i].next = NONE;
@@ -1775,6 +1945,18 @@ static struct {
   fluid_check_t *fluid;
   uint64_t       fluid_reported;
 
+  bucket_check_t *bucket;
+  uint64_t        bucket_reported;
+  uint64_t        bucket_errors_reported;
+
+  /* Release bound */
+  uint64_t bound_checked;
+  uint64_t bound_late;
+  uint64_t bound_gate;
+  uint64_t bound_hold;
+  uint64_t bound_fast;
+  int64_t  bound_worst;
+
   uint64_t grants_checked;
   uint64_t commands_checked;
   uint64_t failures;
@@ -1840,6 +2022,17 @@ static void board_restart(void) {
   board.fluid = fluid_create(board.flows, board.tenants);
   model.fluid = board.fluid;
   board.fluid_reported = 0;
+  if (board.bucket) bucket_destroy(board.bucket);
+  board.bucket = bucket_create(board.flows, board.tenants);
+  model.bucket = board.bucket;
+  board.bucket_reported = 0;
+  board.bucket_errors_reported = 0;
+  board.bound_checked = 0;
+  board.bound_late = 0;
+  board.bound_gate = 0;
+  board.bound_hold = 0;
+  board.bound_fast = 0;
+  board.bound_worst = INT64_MIN;
 }
 
 int nmt_model_open(const char *seed_name, int flows, int tenants) {
@@ -2165,6 +2358,39 @@ static int command_could_precede(uint64_t decision) {
          board.doorbells.item[board.doorbells.head].accepted + NMT_N_VIS <= decision;
 }
 
+/* The grant FIFO had room from the release on when no grant was held at the
+ * channel from the cycle before the release. A time increment above the
+ * reset value between the due cycle and the decision leaves the bound out,
+ * because N_REL cycles then exceed 60 ns and no design can meet it. */
+static void release_bound(const held_t *g) {
+  for (uint32_t k = 0; k < model.bound_count; k++) {
+    const bound_t *b = &model.bound[k];
+
+    if (!b->gate_held) {
+      board.bound_gate++;
+      continue;
+    }
+    if (b->fast_time) {
+      board.bound_fast++;
+      continue;
+    }
+    if (g->hold_edge >= 0 && model_cycle(g->hold_edge) + 1 >= b->visible) {
+      board.bound_hold++;
+      continue;
+    }
+    board.bound_checked++;
+    if (b->late > board.bound_worst) board.bound_worst = b->late;
+    if (b->late <= 0) continue;
+    board.bound_late++;
+    board_fail("release bound: %s %u due at %llu ns with %u entries ahead, visible in cycle "
+               "%llu, decided in cycle %llu, %lld cycles after ceil(R) + 60 ns + 2k",
+               b->tenant_entry ? "tenant" : "flow", b->id, (unsigned long long)b->due_ns,
+               b->ahead, (unsigned long long)b->visible, (unsigned long long)b->decision,
+               (long long)b->late);
+  }
+  model.bound_count = 0;
+}
+
 static void check_grant(const held_t *g, uint64_t decision) {
   uint32_t           want_flow = 0;
   uint32_t           want_class = 0;
@@ -2194,6 +2420,12 @@ static void check_grant(const held_t *g, uint64_t decision) {
                (unsigned long long)decision, want_flow, want_class, want_len);
     return;
   }
+
+  /* The checker judges the design's grant once the model has confirmed its
+   * flow, so that a mismatch is reported once */
+  if (board.bucket && bucket_grant(board.bucket, g->flow, g->cls, g->len, g->time_ns) < 0)
+    model.bucket_failures++;
+  release_bound(g);
 
   /* A decision held back while the grant FIFO was never full. No bound is
    * specified, so this is counted and reported, not failed. */
@@ -2245,6 +2477,27 @@ static void drain(int final) {
     else
       board_fail("fluid-share checker rejected a call (%llu so far)",
                  (unsigned long long)model.fluid_failures);
+  }
+  if (board.bucket && bucket_violation_count(board.bucket) > board.bucket_reported) {
+    bucket_violation_t v;
+
+    board.bucket_reported = bucket_violation_count(board.bucket);
+    if (bucket_first_violation(board.bucket, &v) == 1 && v.kind == BUCKET_SHAPE)
+      board_fail("token bucket: %llu grants past the bound, the first at grant %llu: %s %u sent "
+                 "%llu bytes in [%llu, %llu] ns, %.3f bytes over",
+                 (unsigned long long)board.bucket_reported, (unsigned long long)v.grant,
+                 v.meter == BUCKET_CLASS ? "class" : "tenant", v.id, (unsigned long long)v.bytes,
+                 (unsigned long long)v.start, (unsigned long long)v.end, v.excess);
+    else if (bucket_first_violation(board.bucket, &v) == 1)
+      board_fail("pacing: %llu grants past the bound, the first at grant %llu: flow %u granted "
+                 "at %llu ns, %.3f ns before its release time",
+                 (unsigned long long)board.bucket_reported, (unsigned long long)v.grant, v.id,
+                 (unsigned long long)v.end, v.excess);
+  }
+  if (model.bucket_failures > board.bucket_errors_reported) {
+    board.bucket_errors_reported = model.bucket_failures;
+    board_fail("token-bucket checker rejected a call (%llu so far)",
+               (unsigned long long)model.bucket_failures);
   }
 }
 
@@ -2311,6 +2564,14 @@ int nmt_model_final(long long cycle) {
                tenants[NMT_TENANT_WAITING]);
   if (QUEUE_LEFT(board.posted))
     board_fail("%llu command results not compared", (unsigned long long)QUEUE_LEFT(board.posted));
+  if (board.bucket) bucket_report(board.bucket, stdout);
+  printf("model: release bound checked on %llu decisions, %llu late, worst %lld cycles against "
+         "the bound; %llu not bounded as the class could not take part, %llu as a grant was "
+         "held, %llu as the time increment was above its reset value\n",
+         (unsigned long long)board.bound_checked, (unsigned long long)board.bound_late,
+         board.bound_checked ? (long long)board.bound_worst : 0LL,
+         (unsigned long long)board.bound_gate, (unsigned long long)board.bound_hold,
+         (unsigned long long)board.bound_fast);
   printf("model: %llu grants and %llu commands checked, longest wait for a decision with the "
          "grant channel ready %llu cycles, %llu decisions past the %llu-cycle bound\n",
          (unsigned long long)board.grants_checked, (unsigned long long)board.commands_checked,
@@ -2333,3 +2594,65 @@ void nmt_model_fluid_report(int worst_count) {
 }
 
 const char *nmt_model_message(void) { return board.message; }
+
+/* ----------------------------------------------------------------------------
+ * Shaping and release bound
+ * ----------------------------------------------------------------------------
+ */
+int nmt_model_rate_mark(int tenant) {
+  if (!board.bucket || tenant < 0) return NMT_MODEL_ABSENT;
+  drain(0);
+  return bucket_rate_mark(board.bucket, BUCKET_TENANT, (uint32_t)tenant) == BUCKET_OK
+             ? NMT_MODEL_OK
+             : NMT_MODEL_MISMATCH;
+}
+
+/* A long-run rate that cannot be decided fails, as a check that cannot run */
+int nmt_model_rate_check(int tenant, int tolerance_ppm) {
+  double error_ppm = 0;
+  int    rc;
+
+  if (!board.bucket || tenant < 0 || tolerance_ppm <= 0) return NMT_MODEL_ABSENT;
+  drain(0);
+  rc = bucket_rate_check(board.bucket, BUCKET_TENANT, (uint32_t)tenant, (uint32_t)tolerance_ppm,
+                         &error_ppm);
+  printf("model: tenant %d long-run rate %+.1f ppm against %d ppm: %s\n", tenant, error_ppm,
+         tolerance_ppm, rc == BUCKET_OK ? "pass" : rc == BUCKET_VIOLATION ? "FAIL" : "cannot decide");
+  fflush(stdout);
+  if (rc == BUCKET_OK) return NMT_MODEL_OK;
+  board_fail("tenant %d long-run rate %+.1f ppm against %d ppm%s", tenant, error_ppm,
+             tolerance_ppm, rc == BUCKET_VIOLATION ? "" : ": cannot decide");
+  return NMT_MODEL_MISMATCH;
+}
+
+long long nmt_model_bound_checked(void) { return (long long)board.bound_checked; }
+
+/* Time base of the cycle that ends at the given edge, raw UQ48.16, from the
+ * increments posted so far. -1 for a cycle the model has already passed. */
+long long nmt_model_time_raw(long long edge) {
+  uint64_t   cycle = model_cycle(edge);
+  timebase_t clock = clock_now();
+
+  if (!board.open || cycle < clock.cycle) return -1;
+  while (clock.cycle < cycle) clock_step(&clock);
+  return (long long)clock.time;
+}
+long long nmt_model_bound_late(void) { return (long long)board.bound_late; }
+long long nmt_model_paced_grants(void) {
+  bucket_pace_stats_t stats;
+  long long           total = 0;
+
+  if (!board.bucket) return 0;
+  for (uint32_t k = 0; k < board.flows; k++)
+    if (bucket_pace_stats(board.bucket, k, &stats) == BUCKET_OK) total += (long long)stats.grants;
+  return total;
+}
+
+long long nmt_model_tenant_bytes(int tenant) {
+  bucket_meter_stats_t stats;
+
+  if (!board.bucket || tenant < 0) return -1;
+  if (bucket_meter_stats(board.bucket, BUCKET_TENANT, (uint32_t)tenant, &stats) != BUCKET_OK)
+    return -1;
+  return (long long)stats.bytes;
+}

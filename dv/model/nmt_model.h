@@ -217,6 +217,33 @@ void nmt_model_fluid_report(int worst_count);
 const char *nmt_model_message(void);
 
 /* ----------------------------------------------------------------------------
+ * Shaping, pacing and the release bound
+ * ----------------------------------------------------------------------------
+ * Every grant also goes to a token-bucket checker (bucket_check.h), which
+ * follows the tenant shaping and flow pacing programmed by the commands and
+ * the backlog reported by the events, and fails a grant that breaks the
+ * shaping bound or comes before its flow's release time.
+ *
+ * For every release, the first decision after it is bounded by the
+ * specification, section 6.11, when it chooses the released flow or tenant,
+ * its class was the highest that could take part in every cycle from the
+ * release on and no grant was held at the channel from the cycle before the
+ * release. A late decision fails. nmt_model_final prints how many decisions
+ * were bounded and how many were not, with the reason.
+ *
+ * nmt_model_rate_mark opens a long-run window on a shaped tenant at its next
+ * grant, and nmt_model_rate_check fails when the rate over the window is
+ * outside the tolerance or cannot be decided.
+ */
+int nmt_model_rate_mark(int tenant);
+int nmt_model_rate_check(int tenant, int tolerance_ppm);
+long long nmt_model_bound_checked(void);
+long long nmt_model_time_raw(long long edge);
+long long nmt_model_bound_late(void);
+long long nmt_model_paced_grants(void);
+long long nmt_model_tenant_bytes(int tenant);
+
+/* ----------------------------------------------------------------------------
  * DPI-C imports
  * ----------------------------------------------------------------------------
  * The calls above use the C types that Verilator gives DPI imports: uint32_t

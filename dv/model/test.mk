@@ -18,13 +18,15 @@ $(MODEL_BUILD)/test_bucket: $(MODEL_DIR)/test_bucket.c $(MODEL_DIR)/bucket_check
 	$(MODEL_CC) $(MODEL_CFLAGS) -o $@ $(filter %.c,$^) -lm
 
 $(MODEL_BUILD)/test_model: $(MODEL_DIR)/test_model.c $(MODEL_DIR)/nmt_model.c $(MODEL_DIR)/nmt_model.h \
-                           $(MODEL_DIR)/fluid_check.c $(MODEL_DIR)/fluid_check.h
+                           $(MODEL_DIR)/fluid_check.c $(MODEL_DIR)/fluid_check.h \
+                           $(MODEL_DIR)/bucket_check.c $(MODEL_DIR)/bucket_check.h
 	@mkdir -p $(@D)
 	$(MODEL_CC) $(MODEL_CFLAGS) -o $@ $(filter %.c,$^) -lm
 
 $(MODEL_BUILD)/test_model_random: $(MODEL_DIR)/test_model_random.c $(MODEL_DIR)/nmt_model.c \
                                   $(MODEL_DIR)/nmt_model.h $(MODEL_DIR)/fluid_check.c \
-                                  $(MODEL_DIR)/fluid_check.h
+                                  $(MODEL_DIR)/fluid_check.h $(MODEL_DIR)/bucket_check.c \
+                                  $(MODEL_DIR)/bucket_check.h
 	@mkdir -p $(@D)
 	$(MODEL_CC) $(MODEL_CFLAGS) -o $@ $(filter %.c,$^) -lm
 

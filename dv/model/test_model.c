@@ -665,6 +665,55 @@ static void scoreboard_calls(void) {
          "scoreboard: errors %x dropped %d", nmt_model_error_bits(), nmt_model_dropped());
 }
 
+static void release_bound_calls(void) {
+  /* One flow paced at 1 ns per byte, at the reset increment. The backlog
+   * visible at 124 has R = T(124) = 289.41 ns, which is not due until 125
+   * (ceil 290), so the flow is released at 137 and its decision at 140 is
+   * inside ceil(R) + 60 ns = 350 ns. The grant moves R to 1,289.41, the
+   * post-grant event seen at 174 sends the flow back to the list, it is due
+   * at 550 (T 1,291.76) and released at 562, and the last cycle inside the
+   * bound is 575 (T 1,350.58). A decision at 590 is 15 cycles late. */
+  EXPECT(nmt_model_open("model", 64, 8) == NMT_MODEL_OK, "bound: open");
+  nmt_model_reset(EDGE0);
+  reg(5, 0x010, 1);
+  doorbell(12, NMT_CMD_CFG_TENANT, 0, INV_ONE);
+  reg(13, 0x050, INV_RATE_ONE);
+  doorbell(17, NMT_CMD_ADD_FLOW, 0, INV_ONE);
+  EXPECT(result(36, 0, NMT_CMD_CFG_TENANT, NMT_CMD_OK) == NMT_MODEL_OK, "bound: %s",
+         nmt_model_message());
+  EXPECT(result(41, 1, NMT_CMD_ADD_FLOW, NMT_CMD_OK) == NMT_MODEL_OK, "bound: %s",
+         nmt_model_message());
+  nmt_model_event(EDGE0 + 100, 0, FRAME, 0);
+  EXPECT(nmt_model_grant(EDGE0 + 142, 0, 0, FRAME, reset_time(140)) == 0, "bound: on time: %s",
+         nmt_model_message());
+  EXPECT(nmt_model_bound_checked() == 1 && nmt_model_bound_late() == 0,
+         "bound: checked %lld, late %lld", nmt_model_bound_checked(), nmt_model_bound_late());
+  nmt_model_event(EDGE0 + 150, 0, FRAME, NMT_EVT_POST_GRANT);
+  EXPECT(nmt_model_grant(EDGE0 + 592, 0, 0, FRAME, reset_time(590)) == 1,
+         "bound: late decision confirmed");
+  printf("release bound message: %s\n", nmt_model_message());
+  EXPECT(nmt_model_bound_checked() == 2 && nmt_model_bound_late() == 1,
+         "bound: checked %lld, late %lld", nmt_model_bound_checked(), nmt_model_bound_late());
+  EXPECT(nmt_model_paced_grants() == 2, "bound: paced grants %lld", nmt_model_paced_grants());
+  nmt_model_event(EDGE0 + 600, 0, 0, NMT_EVT_POST_GRANT | NMT_EVT_EMPTY);
+  EXPECT(nmt_model_final(EDGE0 + 800) == 0, "bound: final %s", nmt_model_message());
+
+  /* The same stream decided at 576, one cycle past the bound */
+  nmt_model_reset(EDGE0);
+  reg(5, 0x010, 1);
+  doorbell(12, NMT_CMD_CFG_TENANT, 0, INV_ONE);
+  reg(13, 0x050, INV_RATE_ONE);
+  doorbell(17, NMT_CMD_ADD_FLOW, 0, INV_ONE);
+  result(36, 0, NMT_CMD_CFG_TENANT, NMT_CMD_OK);
+  result(41, 1, NMT_CMD_ADD_FLOW, NMT_CMD_OK);
+  nmt_model_event(EDGE0 + 100, 0, FRAME, 0);
+  nmt_model_grant(EDGE0 + 142, 0, 0, FRAME, reset_time(140));
+  nmt_model_event(EDGE0 + 150, 0, FRAME, NMT_EVT_POST_GRANT);
+  EXPECT(nmt_model_grant(EDGE0 + 577, 0, 0, FRAME, reset_time(575)) == 0, "bound: edge: %s",
+         nmt_model_message());
+  EXPECT(nmt_model_bound_late() == 0, "bound: last cycle inside the bound counted late");
+}
+
 int main(void) {
   refill_and_deferral();
   deferral_empty_list();
@@ -679,6 +728,7 @@ int main(void) {
   time_base();
   refusals();
   scoreboard_calls();
+  release_bound_calls();
 
   if (failures) {
     printf("test-model-ref: FAIL (%d)\n", failures);

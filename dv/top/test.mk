@@ -9,7 +9,7 @@ TOP_TB_HEADERS := $(wildcard $(TOP_TB_DIR)/*.svh)
 TOP_RTL        := $(shell find rtl -name '*.sv' -o -name '*.f')
 
 # Reference model and fluid-share checker, compiled into the simulation
-TOP_MODEL_C      ?= $(CURDIR)/dv/model/nmt_model.c $(CURDIR)/dv/model/fluid_check.c
+TOP_MODEL_C      ?= $(addprefix $(CURDIR)/dv/model/,nmt_model.c fluid_check.c bucket_check.c)
 TOP_MODEL_CFLAGS ?= -I$(CURDIR)/dv/model
 
 # Undriven and uninitialized state starts random, so that a missing reset
