@@ -726,11 +726,21 @@ static void flow_deferred_rebase(mflow_t *f) {
   f->rebase_from = NONE;
 }
 
+/* A frame counts as arrived in the fluid when its flow becomes ready: at the
+ * visibility of the event that reports it as a new backlog or a post-grant
+ * length, or at its release when the flow is paced and was not yet due. A
+ * flow waiting for its pacing time is not eligible, so it is not owed
+ * service meanwhile. */
+static void fluid_arrival(uint32_t id, uint32_t len) {
+  if (model.fluid && fluid_arrive(model.fluid, id, len) != FLUID_OK) model.fluid_failures++;
+}
+
 /* A backlogged flow is ready at once when its release time is due */
 static void flow_backlog(uint32_t id, int new_backlog) {
   mflow_t *f = &model.flow[id];
 
   if (!f->inv_rate || ceil_release(f->release) <= now_ns()) {
+    fluid_arrival(id, f->len);
     flow_ready(id, new_backlog);
     return;
   }
@@ -794,6 +804,7 @@ static void apply_release(const rentry_t *entry) {
       return;
     }
     flow_deferred_rebase(f);
+    fluid_arrival(entry->id, f->len);
     flow_ready(entry->id, 1);
   }
 }
@@ -850,13 +861,6 @@ static void release_step(void) {
  * Events and completions
  * ----------------------------------------------------------------------------
  */
-/* A frame counts as arrived in the fluid when the block sees it, at the
- * visibility of the event that reports it as a new backlog or a post-grant
- * length */
-static void fluid_arrival(uint32_t id, uint32_t len) {
-  if (model.fluid && fluid_arrive(model.fluid, id, len) != FLUID_OK) model.fluid_failures++;
-}
-
 static int apply_event(uint32_t id, uint32_t len, uint32_t flags) {
   mflow_t *f;
   int      post = (flags & NMT_EVT_POST_GRANT) != 0;
@@ -872,7 +876,6 @@ static int apply_event(uint32_t id, uint32_t len, uint32_t flags) {
       if (post) return NMT_ERR_EVT_UNEXPECTED;
       f->len = len;
       if (now_release() > f->release) f->release = now_release();
-      fluid_arrival(id, len);
       flow_backlog(id, 1);
       return -1;
 
@@ -886,7 +889,6 @@ static int apply_event(uint32_t id, uint32_t len, uint32_t flags) {
         f->state = NMT_FLOW_IDLE;
       } else {
         f->len = len;
-        fluid_arrival(id, len);
         if (f->rebase_from != NONE) {
           flow_deferred_rebase(f);
           flow_backlog(id, 1);
@@ -1964,6 +1966,7 @@ static struct {
 } board;
 
 static void board_fail(const char *format, ...) __attribute__((format(printf, 1, 2)));
+static void time_cache_clear(void);
 
 static void board_fail(const char *format, ...) {
   va_list ap;
@@ -2050,6 +2053,7 @@ int nmt_model_open(const char *seed_name, int flows, int tenants) {
 
 void nmt_model_reset(long long cycle) {
   if (!board.open) return;
+  time_cache_clear();
   board_restart();
   board.cycle0 = (unsigned long long)cycle;
 }
@@ -2076,6 +2080,17 @@ typedef struct {
   uint64_t cycle;
   u128     time;
 } timebase_t;
+
+/* Tests poll the time base while the model waits for grants, so the last
+ * answer is kept and stepped on until an increment write or a model step
+ * past it makes it stale */
+static struct {
+  int        valid;
+  uint64_t   increments;
+  timebase_t clock;
+} time_cache;
+
+static void time_cache_clear(void) { time_cache.valid = 0; }
 
 static timebase_t clock_now(void) {
   timebase_t clock = {model.cycle, model.time};
@@ -2634,7 +2649,13 @@ long long nmt_model_time_raw(long long edge) {
   timebase_t clock = clock_now();
 
   if (!board.open || cycle < clock.cycle) return -1;
+  if (time_cache.valid && time_cache.increments == board.increments.count &&
+      time_cache.clock.cycle >= clock.cycle && time_cache.clock.cycle <= cycle)
+    clock = time_cache.clock;
   while (clock.cycle < cycle) clock_step(&clock);
+  time_cache.valid = 1;
+  time_cache.increments = board.increments.count;
+  time_cache.clock = clock;
   return (long long)clock.time;
 }
 long long nmt_model_bound_late(void) { return (long long)board.bound_late; }
