@@ -56,6 +56,18 @@ import "DPI-C" function longint nmt_model_fluid_grants();
 import "DPI-C" function void nmt_model_fluid_report(input int worst_count);
 import "DPI-C" function string nmt_model_message();
 
+// Shaping, pacing and the release bound
+import "DPI-C" function int nmt_model_rate_mark(input int tenant);
+import "DPI-C" function int nmt_model_rate_check(
+  input int tenant,
+  input int tolerance_ppm
+);
+import "DPI-C" function longint nmt_model_bound_checked();
+import "DPI-C" function longint nmt_model_bound_late();
+import "DPI-C" function longint nmt_model_paced_grants();
+import "DPI-C" function longint nmt_model_tenant_bytes(input int tenant);
+import "DPI-C" function longint nmt_model_time_raw(input longint edge_count);
+
 // Fluid-share checker entry points, for tests that run their own instance.
 // The model already feeds every grant to a checker of its own.
 `define NMT_TB_FLUID_IMPORTS
@@ -193,6 +205,44 @@ class nmt_tb_scoreboard;
 
   function void fluid_report(int unsigned worst_count);
     nmt_model_fluid_report(int'(worst_count));
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Shaping, pacing and the release bound
+  // --------------------------------------------------------------------------
+  // The model bounds the decision after every release and feeds every
+  // confirmed grant to the token-bucket checker. Its failures come back
+  // through the grant calls. These calls open and close a long-run rate
+  // window and give the counts that a test needs to know its checks ran.
+  function void rate_mark(int unsigned tenant);
+    report(nmt_model_rate_mark(int'(tenant)), $sformatf("rate window of tenant %0d", tenant));
+  endfunction
+
+  function void rate_check(int unsigned tenant, int unsigned tolerance_ppm);
+    report(nmt_model_rate_check(int'(tenant), int'(tolerance_ppm)), $sformatf(
+           "long-run rate of tenant %0d", tenant));
+  endfunction
+
+  function longint bound_checked();
+    return nmt_model_bound_checked();
+  endfunction
+
+  function longint bound_late();
+    return nmt_model_bound_late();
+  endfunction
+
+  function longint paced_grants();
+    return nmt_model_paced_grants();
+  endfunction
+
+  function longint tenant_bytes(int unsigned tenant);
+    return nmt_model_tenant_bytes(int'(tenant));
+  endfunction
+
+  // Time base of the cycle that ends at the given edge, raw UQ48.16, from
+  // the increment writes seen so far, or -1 when the model is past it
+  function longint time_raw(longint unsigned edge_count);
+    return nmt_model_time_raw(longint'(edge_count));
   endfunction
 
 endclass

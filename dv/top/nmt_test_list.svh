@@ -9,6 +9,7 @@
 `include "nmt_test_random.svh"
 `include "nmt_test_list_scenarios.svh"
 `include "nmt_test_list_resets.svh"
+`include "nmt_test_list_pacing.svh"
 
 function automatic nmt_test_base nmt_test_create(string name, nmt_tb_env env);
   nmt_test_regs       regs;
@@ -45,7 +46,8 @@ function automatic nmt_test_base nmt_test_create(string name, nmt_tb_env env);
     default: begin
       nmt_test_base scenario;
       scenario = nmt_test_create_scenario(name, env);
-      return (scenario != null) ? scenario : nmt_test_create_reset(name, env);
+      if (scenario == null) scenario = nmt_test_create_reset(name, env);
+      return (scenario != null) ? scenario : nmt_test_create_pacing(name, env);
     end
   endcase
 endfunction

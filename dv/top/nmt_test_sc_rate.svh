@@ -42,7 +42,7 @@ class nmt_test_sc_rate extends nmt_scenario_base;
   // Configuration
   // --------------------------------------------------------------------------
   // Tenants of each class with their inverse weights, and flows per tenant
-  task automatic configure();
+  virtual task automatic configure();
     int unsigned tenant_flows[TENANTS];
     int unsigned tenant_cls[TENANTS];
     int unsigned tenant_inv[TENANTS];

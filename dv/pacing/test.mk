@@ -1,0 +1,53 @@
+# ============================================================================
+# test.mk : pacing, shaping and release tests of the top level
+# ============================================================================
+PACING_TOP_TB := $(BUILD)/top/reduced/Vnmt_top_tb
+
+# ----------------------------------------------------------------------------
+# Directed tests
+# ----------------------------------------------------------------------------
+PACING_TESTS := test-top-pace-alone test-top-pace-multi test-top-pace-idle \
+                test-top-shape-range test-top-shape-long test-top-release-flows \
+                test-top-release-tenants test-top-release-wrap test-top-pace-random
+.PHONY: $(PACING_TESTS)
+TESTS += $(PACING_TESTS)
+
+test-top-pace-alone: $(PACING_TOP_TB)
+	$(call top_run,reduced,pace_alone,agate,301)
+
+test-top-pace-multi: $(PACING_TOP_TB)
+	$(call top_run,reduced,pace_multi,beryl,311)
+
+test-top-pace-idle: $(PACING_TOP_TB)
+	$(call top_run,reduced,pace_idle,calcite,321)
+
+test-top-shape-range: $(PACING_TOP_TB)
+	$(call top_run,reduced,shape_range,diorite,331)
+
+# Long-run rate within 0.1% at 400 Gb/s, about 2,000 jumbo grants
+test-top-shape-long: $(PACING_TOP_TB)
+	$(call top_run,reduced,shape_long,epidote,341)
+
+# 1,024 flows of one tenant due in one ns while their class is paused
+test-top-release-flows: $(PACING_TOP_TB)
+	$(call top_run,reduced,release_flows,feldspar,351)
+
+test-top-release-tenants: $(PACING_TOP_TB)
+	$(call top_run,reduced,release_tenants,gneiss,361)
+
+test-top-release-wrap: $(PACING_TOP_TB)
+	$(call top_run,reduced,release_wrap,hornfels,371)
+
+test-top-pace-random: $(PACING_TOP_TB)
+	$(call top_run,reduced,pace_random,ilmenite,381)
+	$(call top_run,reduced,pace_random,kyanite,382)
+
+# ----------------------------------------------------------------------------
+# Rate with a paced share of the flows
+# ----------------------------------------------------------------------------
+# The uniform rate scenario with every fourth flow paced. It configures all
+# 4,096 flows and runs longer than a minute, so it stays outside make test,
+# like rate-top-full.
+.PHONY: rate-top-paced
+rate-top-paced: $(PACING_TOP_TB)
+	$(call rate_run,reduced,paced,lapis,391,20000)

@@ -1,0 +1,64 @@
+// ============================================================================
+// nmt_test_list_pacing.svh : pacing, shaping and release tests
+// ============================================================================
+`include "nmt_test_pace_base.svh"
+`include "nmt_test_pace_flows.svh"
+`include "nmt_test_shape_tenants.svh"
+`include "nmt_test_pace_release.svh"
+`include "nmt_test_pace_random.svh"
+
+function automatic nmt_test_base nmt_test_create_pacing(string name, nmt_tb_env env);
+  nmt_test_pace_alone      alone;
+  nmt_test_pace_multi      multi;
+  nmt_test_pace_idle       idle;
+  nmt_test_shape_range     range;
+  nmt_test_shape_long      long_run;
+  nmt_test_release_flows   flows;
+  nmt_test_release_tenants tenants;
+  nmt_test_release_wrap    wrap;
+  nmt_test_pace_random     random;
+  nmt_test_pace_rate       rate;
+  case (name)
+    "pace_alone": begin
+      alone = new(env);
+      return alone;
+    end
+    "pace_multi": begin
+      multi = new(env);
+      return multi;
+    end
+    "pace_idle": begin
+      idle = new(env);
+      return idle;
+    end
+    "shape_range": begin
+      range = new(env);
+      return range;
+    end
+    "shape_long": begin
+      long_run = new(env);
+      return long_run;
+    end
+    "release_flows": begin
+      flows = new(env);
+      return flows;
+    end
+    "release_tenants": begin
+      tenants = new(env);
+      return tenants;
+    end
+    "release_wrap": begin
+      wrap = new(env);
+      return wrap;
+    end
+    "pace_random": begin
+      random = new(env, name);
+      return random;
+    end
+    "rate_paced": begin
+      rate = new(env, name);
+      return rate;
+    end
+    default: return null;
+  endcase
+endfunction
