@@ -17,6 +17,10 @@ lint_off -rule UNUSEDSIGNAL -file "*/nmt_release_if.sv" -match "*perf_release*"
 lint_off -rule UNUSEDSIGNAL -file "*/nmt_release_if.sv" -match "*perf_blocked*"
 lint_off -rule UNUSEDSIGNAL -file "*/nmt_release_if.sv" -match "*perf_engine_stall*"
 
+// The list time of the release list needs only the low 40 bits of the time
+// base, and only its bound checker reads the whole ns.
+lint_off -rule UNUSEDSIGNAL -file "*/nmt_release_if.sv" -match "*front_time*"
+
 // The scheduler never reads a flow record through the command port, and
 // walks no tenant flow list, so these responses are unread.
 lint_off -rule UNUSEDSIGNAL -file "*/nmt_flowtab_cmd_if.sv" -match "*read_rsp_*"

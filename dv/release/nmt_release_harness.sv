@@ -30,7 +30,10 @@ module nmt_release_harness
     output logic     perf_release,
     output logic     perf_late,
     output logic     perf_blocked,
-    output logic     perf_engine_stall
+    output logic     perf_engine_stall,
+    output logic     perf_replay,
+    output logic     perf_bank_stall,
+    output cycle_t   horizon
 );
 
   localparam int unsigned RELEASE_LEAD = 4;
@@ -96,6 +99,9 @@ module nmt_release_harness
   assign perf_release      = rel.perf_release;
   assign perf_blocked      = rel.perf_blocked;
   assign perf_engine_stall = rel.perf_engine_stall;
+  assign perf_replay       = rel.perf_replay;
+  assign perf_bank_stall   = rel.perf_bank_stall;
+  assign horizon           = rel.horizon;
 
   nmt_release #(
       .NUM_FLOWS  (NUM_FLOWS),

@@ -5,7 +5,7 @@ module nmt_sched_release_chk
   import nmt_pkg::*;
   import nmt_sched_pkg::cycle_t;
 #(
-    parameter int unsigned DEPTH = 2048
+    parameter int unsigned REACH = 2048
 ) (
     input logic   clk,
     input logic   rst_n,
@@ -17,16 +17,15 @@ module nmt_sched_release_chk
 
   assign lag = now - req_cycle;
 
-  // A job never lags its cycle by the whole history, or its time base would
-  // be overwritten.
+  // A job never lags its cycle by more than the counted-back reach.
   a_history_reach :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(lag) < DEPTH - 1)
-  else $error("nmt_sched_release_chk: job %0d cycles behind, history holds %0d", lag, DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(lag) < REACH)
+  else $error("nmt_sched_release_chk: job %0d cycles behind, history reaches %0d", lag, REACH);
 
 endmodule
 
 bind nmt_sched_release_time nmt_sched_release_chk #(
-    .DEPTH(DEPTH)
+    .REACH(1 << LAG_W)
 ) u_release_time_chk (
     .clk      (clk),
     .rst_n    (rst_n),

@@ -334,7 +334,10 @@ module nmt_release_core
   // --------------------------------------------------------------------------
   logic           [GROUP_W-1:0] best_group;
   logic                         best_valid;
+  // The stamp of the winner has done its work in the selector.
+  /* verilator lint_off UNUSEDSIGNAL */
   release_entry_t               best_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                         blocked;
   logic                         best_due;
   logic                         pop_room;

@@ -37,6 +37,8 @@ module nmt_release_flat
     output logic                    perf_release,
     output logic                    perf_blocked,
     output logic                    perf_engine_stall,
+    output logic                    list_replay,
+    output logic                    list_bank_stall,
 
     // Engine decision and maintenance requests
     output logic                             dec_valid,
@@ -100,6 +102,8 @@ module nmt_release_flat
   assign perf_release      = rel.perf_release;
   assign perf_blocked      = rel.perf_blocked;
   assign perf_engine_stall = rel.perf_engine_stall;
+  assign list_replay       = rel.perf_replay;
+  assign list_bank_stall   = rel.perf_bank_stall;
 
   // --------------------------------------------------------------------------
   // Engine port

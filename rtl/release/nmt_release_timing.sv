@@ -82,13 +82,13 @@ module nmt_release_timing
   // --------------------------------------------------------------------------
   // Release queue
   // --------------------------------------------------------------------------
-  logic               queue_in_ready;
   logic               queue_out_valid;
   logic [QUEUE_W-1:0] queue_out_data;
   logic [LEVEL_W-1:0] queue_level;
 
   // Room is kept from the level, so the flags are unused.
   /* verilator lint_off UNUSEDSIGNAL */
+  logic               queue_in_ready;
   logic               queue_full;
   logic               queue_empty;
   /* verilator lint_on UNUSEDSIGNAL */

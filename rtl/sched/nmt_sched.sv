@@ -404,6 +404,10 @@ module nmt_sched
   logic                       grant_due_q;
   release_t                   wait_release_q;
 
+  // A tenant keeps its tags when it goes to the release list, and is tagged
+  // again at its release.
+  tag_t                       listed_finish_q;
+
   // --------------------------------------------------------------------------
   // Logical cycle and its time base
   // --------------------------------------------------------------------------
@@ -439,6 +443,7 @@ module nmt_sched
       .rst_n    (rst_n),
       .now      (now_q),
       .time_now (regs.time_now),
+      .time_inc (regs.time_inc),
       .req_cycle(front_request),
       .rsp_cycle(front_cycle),
       .rsp_time (front_time)
@@ -835,7 +840,7 @@ module nmt_sched
         tenants.dec_op = OL_PUSH;
         tenants.dec_entry = '{
             id: entry_id_t'(tenant_q),
-            rank: tag_key(record_q.finish),
+            rank: tag_key(listed_finish_q),
             key: vtime_key_q
         };
       end
@@ -1387,7 +1392,7 @@ module nmt_sched
         grant_due_q    <= grant_ceil_q <= job_now_q[TIME_W-1:TIME_FRAC_W];
         wait_release_q <= record_q.grant_release;
         if (vtime_waited) begin
-          record_q.finish <= vt.rsp_finish;
+          listed_finish_q <= vt.rsp_finish;
           vtime_key_q     <= vt.rsp_start_key;
         end
       end
@@ -1406,7 +1411,8 @@ module nmt_sched
 
       SQ_ACT_PUSH: begin
         if (tenants.dec_ready) begin
-          record_q.phase <= TENANT_LISTED;
+          record_q.phase  <= TENANT_LISTED;
+          record_q.finish <= listed_finish_q;
         end
       end
 
