@@ -1745,6 +1745,7 @@ int nmt_model_init(uint32_t flows, uint32_t tenants) {
   for (uint32_t k = 0; k < NMT_CLASSES; k++) {
     model.cls[k].enabled = 1;
     model.cls[k].limit = NMT_INFLIGHT_MAX;
+    model.cls[k].sigma = 1u << SIGMA_FRAC;
     model.cls[k].tenant_first = NONE;
   }
   model.block_enabled = 1;
