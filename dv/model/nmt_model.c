@@ -606,14 +606,14 @@ static void tenant_wait(uint32_t id, u128 release) {
   t->release_entry = release_push(1, id, release);
 }
 
-/* Inactive tenant with a new head: listed with tokens not negative,
- * otherwise waiting for them */
+/* Inactive tenant with a new head: tagged and listed with tokens not
+ * negative, otherwise waiting for them and tagged at its release */
 static void tenant_new_backlog(uint32_t id) {
   mtenant_t *t = &model.tenant[id];
 
-  tenant_tag_new_backlog(t);
   bucket_fill(t);
   if (!t->rate || t->tokens >= 0) {
+    tenant_tag_new_backlog(t);
     tenant_list(id);
     return;
   }
@@ -650,9 +650,10 @@ static void refill_start(uint32_t id) {
       (refill_t){id, t->refill_due};
 }
 
-/* Every outcome tags the tenant as a new backlog against V_c of the outcome
- * cycle, and the bucket is not filled: negative tokens send the tenant to
- * the release list with the time computed at its last grant. */
+/* An outcome that lists the tenant tags it as a new backlog against V_c of
+ * the outcome cycle, and the bucket is not filled: negative tokens send the
+ * tenant to the release list with the time computed at its last grant, and
+ * it is tagged at its release instead. */
 static void refill_outcome(uint32_t id) {
   mtenant_t *t = &model.tenant[id];
 
@@ -664,8 +665,8 @@ static void refill_outcome(uint32_t id) {
     }
     return;
   }
-  tenant_tag_new_backlog(t);
   if (!t->rate || t->tokens >= 0 || ceil_release(t->grant_release) <= now_ns()) {
+    tenant_tag_new_backlog(t);
     tenant_list(id);
     return;
   }
@@ -767,12 +768,10 @@ static void withdraw_head(uint32_t flow) {
     return;
   }
   model.flow[next].state = NMT_FLOW_HEAD;
-  if (t->state == NMT_TENANT_REFILLING) return;
+  if (t->state != NMT_TENANT_LISTED) return;
   t->finish = t->start + length_tag(model.flow[next].len, t->inv_weight);
-  if (t->state == NMT_TENANT_LISTED) {
-    tenant_list_remove(&model.cls[t->cls], id);
-    tenant_list(id);
-  }
+  tenant_list_remove(&model.cls[t->cls], id);
+  tenant_list(id);
 }
 
 /* ----------------------------------------------------------------------------
