@@ -218,6 +218,7 @@ module nmt_release_chk
 
 endmodule
 
+`ifndef SYNTHESIS
 bind nmt_release_core nmt_release_chk #(
     .GROUPS (GROUPS),
     .GROUP_W(GROUP_W),
@@ -259,3 +260,4 @@ bind nmt_release_core nmt_release_chk #(
     .queue_push (u_timing.taken_valid_q),
     .queue_room (u_timing.queue_in_ready)
 );
+`endif

@@ -24,6 +24,7 @@ module nmt_sched_release_chk
 
 endmodule
 
+`ifndef SYNTHESIS
 bind nmt_sched_release_time nmt_sched_release_chk #(
     .REACH(1 << LAG_W)
 ) u_release_time_chk (
@@ -32,3 +33,4 @@ bind nmt_sched_release_time nmt_sched_release_chk #(
     .now      (now),
     .req_cycle(req_cycle)
 );
+`endif
