@@ -345,7 +345,7 @@ module nmt_top
   // --------------------------------------------------------------------------
   // Status, errors and performance events
   // --------------------------------------------------------------------------
-  assign csr_bus.init_done  = init_done;
+  assign csr_bus.init_done = init_done;
   assign csr_bus.replay = {release_bus.perf_replay, tenant_list.perf_replay, flow_list.perf_replay};
   assign csr_bus.bank_stall = {
     release_bus.perf_bank_stall, tenant_list.perf_bank_stall, flow_list.perf_bank_stall

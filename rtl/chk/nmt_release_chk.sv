@@ -110,7 +110,9 @@ module nmt_release_chk
   a_release_spacing :
   assert property (@(posedge clk) disable iff (!rst_n)
       rel_valid && rel_ready && have_last |->
-      cycle_le(last_cycle + CYCLE_W'(SLOT_CYCLES), rel_cycle))
+      cycle_le(
+      last_cycle + CYCLE_W'(SLOT_CYCLES), rel_cycle
+  ))
   else $error("nmt_release_chk: releases less than a slot apart");
 
   a_removal_due :

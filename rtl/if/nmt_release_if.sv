@@ -28,7 +28,7 @@ interface nmt_release_if (
   // Logical cycle of the client, its time base and the time increment
   cycle_t                         front_cycle;
   time_t                          front_time;
-  logic            [TIME_INC_W-1:0] time_inc;
+  logic          [TIME_INC_W-1:0] time_inc;
 
   // Status and performance events
   logic                           init_done;

@@ -373,7 +373,7 @@ module nmt_release_core
   // The selector sees a removal two cycles later, so removals are a slot
   // apart. Every removal takes a visibility slot of its own anyway.
   assign pop_en = (best_due || take_now) && !blocked && !popped_q && pop_room && deq_in_ready;
-  assign pop_group        = best_group;
+  assign pop_group = best_group;
   assign bus.perf_blocked = best_due && blocked;
 
   always_ff @(posedge clk) begin
@@ -421,21 +421,21 @@ module nmt_release_core
   // Visibility cycles
   // --------------------------------------------------------------------------
   nmt_release_timing u_timing (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .pop_room (pop_room),
-      .pop_en   (pop_en),
-      .pop_cycle(best_due ? list_cycle : take_cycle),
-      .pop_kind ((pop_group == TENANT_GROUP) ? REL_TENANT : REL_FLOW),
-      .pop_id   (best_entry.id),
-      .busy     (timing_busy),
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .pop_room  (pop_room),
+      .pop_en    (pop_en),
+      .pop_cycle (best_due ? list_cycle : take_cycle),
+      .pop_kind  ((pop_group == TENANT_GROUP) ? REL_TENANT : REL_FLOW),
+      .pop_id    (best_entry.id),
+      .busy      (timing_busy),
       .slot_valid(slot_valid),
       .slot_floor(slot_floor),
-      .rel_valid(bus.rel_valid),
-      .rel_ready(bus.rel_ready),
-      .rel_kind (bus.rel_kind),
-      .rel_id   (bus.rel_id),
-      .rel_cycle(bus.rel_cycle)
+      .rel_valid (bus.rel_valid),
+      .rel_ready (bus.rel_ready),
+      .rel_kind  (bus.rel_kind),
+      .rel_id    (bus.rel_id),
+      .rel_cycle (bus.rel_cycle)
   );
 
   assign bus.perf_release = bus.rel_valid && bus.rel_ready;

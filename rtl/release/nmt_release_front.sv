@@ -9,12 +9,12 @@ module nmt_release_front
     input logic rst_n,
 
     // Logical cycle of the client and its time base
-    input cycle_t                  front_cycle,
-    input front_time_t             front_time,
-    input logic   [TIME_INC_W-1:0] time_inc,
+    input cycle_t                       front_cycle,
+    input front_time_t                  front_time,
+    input logic        [TIME_INC_W-1:0] time_inc,
 
     // Earliest group head, the push of this cycle that the selector does not
-  // see yet, and whether the list may move
+    // see yet, and whether the list may move
     input logic best_valid,
     input key_t best_key,
     input logic push_valid,
@@ -76,13 +76,13 @@ module nmt_release_front
   // is first due exactly at a stop. Kept targets come first. Between the
   // list time and the oldest kept target ahead of it the time is extended by
   // powers of two of the increment.
-  cycle_t                     cycle_q;
-  front_time_t                time_q;
+  cycle_t                          cycle_q;
+  front_time_t                     time_q;
   logic        [FRONT_HISTORY-1:0] ahead;
   logic        [FRONT_HISTORY-1:0] clear;
   logic        [      STRIDES-1:0] stride_fits;
   logic        [      STRIDES-1:0] stride_clear;
-  front_time_t                     stride_time    [STRIDES];
+  front_time_t                     stride_time   [STRIDES];
   cycle_t                          nearest_cycle;
   front_time_t                     nearest_time;
   logic                            nearest_valid;
@@ -173,15 +173,15 @@ module nmt_release_front
   // released in the next slot whatever its exact due cycle, so it is taken
   // at once and the list stays put. This keeps up with heads due faster than
   // one per slot while the list time lags.
-  logic [FRONT_HISTORY-1:0] bound_hit;
-  logic                     bound_take;
-  cycle_t                   bound_cycle;
+  logic   [FRONT_HISTORY-1:0] bound_hit;
+  logic                       bound_take;
+  cycle_t                     bound_cycle;
 
   always_comb begin
     bound_cycle = cycle_q;
     for (int unsigned i = 0; i < FRONT_HISTORY; i++) begin
-      bound_hit[i] = ahead[i] && best_valid && slot_valid &&
-          key_le(best_key, front_key(history_time_q[i])) && cycle_le(history_cycle_q[i], slot_floor);
+      bound_hit[i] = ahead[i] && best_valid && slot_valid && key_le(
+          best_key, front_key(history_time_q[i])) && cycle_le(history_cycle_q[i], slot_floor);
       if (bound_hit[i]) begin
         bound_cycle = history_cycle_q[i];
       end

@@ -72,8 +72,8 @@ module nmt_release_timing
       next_slot_q       <= '0;
       next_slot_after_q <= CYCLE_W'(SLOT_CYCLES);
     end else if (taken_valid_q) begin
-      have_slot_q       <= 1'b1;
-      next_slot_q       <= slot_bound ? next_slot_after_q : earliest_next_q;
+      have_slot_q <= 1'b1;
+      next_slot_q <= slot_bound ? next_slot_after_q : earliest_next_q;
       next_slot_after_q <= (slot_bound ? next_slot_after_q : earliest_next_q) +
           CYCLE_W'(SLOT_CYCLES);
     end
@@ -113,10 +113,10 @@ module nmt_release_timing
   assign {rel_kind, rel_id, rel_cycle} = queue_out_data;
 
   // Low from the first cycle of a reset
-  assign rel_valid = queue_out_valid && rst_n;
+  assign rel_valid                     = queue_out_valid && rst_n;
 
   // Room for the queue, the stage ahead of it and one more entry
-  assign pop_room = (32'(queue_level) + 32'(taken_valid_q)) < OUTPUT_DEPTH - 1;
-  assign busy = taken_valid_q;
+  assign pop_room                      = (32'(queue_level) + 32'(taken_valid_q)) < OUTPUT_DEPTH - 1;
+  assign busy                          = taken_valid_q;
 
 endmodule

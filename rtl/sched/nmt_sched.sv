@@ -311,19 +311,19 @@ module nmt_sched
   // Inputs are applied in visibility order and, within one cycle, command,
   // refill outcomes, event, decision. A decision is issued only when nothing
   // visible at or before its cycle is still waiting.
-  logic command_due;
-  logic event_due;
-  logic outcome_due;
-  logic caught_up;
-  logic command_before_outcome;
-  logic command_before_event;
-  logic command_first;
-  logic outcome_first;
-  logic take_command;
-  logic take_outcome;
-  logic take_event;
-  logic take_decision;
-  logic idle;
+  logic   command_due;
+  logic   event_due;
+  logic   outcome_due;
+  logic   caught_up;
+  logic   command_before_outcome;
+  logic   command_before_event;
+  logic   command_first;
+  logic   outcome_first;
+  logic   take_command;
+  logic   take_outcome;
+  logic   take_event;
+  logic   take_decision;
+  logic   idle;
 
   // Releases come after the command and the refill outcomes of their cycle
   // and before its event. No input is applied, and no decision issued,
@@ -343,29 +343,48 @@ module nmt_sched
   assign outcome_due = outcome_valid && cycle_le(outcome_head.due, now_q);
   assign command_due = command_valid && cycle_le(command_head.due, now_q);
   assign caught_up = !event_due && !outcome_due && !command_due && !evq.event_arriving &&
-      !release_due && !cycle_le(release_bound, now_q);
+      !release_due && !cycle_le(
+      release_bound, now_q
+  );
 
   assign command_before_outcome = !outcome_due || cycle_le(command_head.due, outcome_head.due);
   assign command_before_event = !event_due || cycle_le(command_head.due, evq.event_head.due);
   assign command_first = command_before_outcome && command_before_event &&
-      (!release_due || cycle_le(command_head.due, rel.rel_cycle));
-  assign outcome_first = (!event_due || cycle_le(outcome_head.due, evq.event_head.due)) &&
-      (!command_due || !cycle_le(command_head.due, outcome_head.due)) &&
-      (!release_due || cycle_le(outcome_head.due, rel.rel_cycle));
-  assign release_first = (!command_due || !cycle_le(command_head.due, rel.rel_cycle)) &&
-      (!outcome_due || !cycle_le(outcome_head.due, rel.rel_cycle)) &&
-      (!event_due || cycle_le(rel.rel_cycle, evq.event_head.due));
-  assign event_first = (!command_due || !cycle_le(command_head.due, evq.event_head.due)) &&
-      (!outcome_due || !cycle_le(outcome_head.due, evq.event_head.due)) &&
-      (!release_due || !cycle_le(rel.rel_cycle, evq.event_head.due));
+      (!release_due || cycle_le(
+      command_head.due, rel.rel_cycle
+  ));
+  assign outcome_first = (!event_due || cycle_le(
+      outcome_head.due, evq.event_head.due
+  )) && (!command_due || !cycle_le(
+      command_head.due, outcome_head.due
+  )) && (!release_due || cycle_le(
+      outcome_head.due, rel.rel_cycle
+  ));
+  assign release_first = (!command_due || !cycle_le(
+      command_head.due, rel.rel_cycle
+  )) && (!outcome_due || !cycle_le(
+      outcome_head.due, rel.rel_cycle
+  )) && (!event_due || cycle_le(
+      rel.rel_cycle, evq.event_head.due
+  ));
+  assign event_first = (!command_due || !cycle_le(
+      command_head.due, evq.event_head.due
+  )) && (!outcome_due || !cycle_le(
+      outcome_head.due, evq.event_head.due
+  )) && (!release_due || !cycle_le(
+      rel.rel_cycle, evq.event_head.due
+  ));
 
-  assign take_command = idle && command_due && command_first &&
-      cycle_le(command_head.due, release_bound);
-  assign take_outcome = idle && outcome_due && outcome_first &&
-      cycle_le(outcome_head.due, release_bound);
+  assign take_command = idle && command_due && command_first && cycle_le(
+      command_head.due, release_bound
+  );
+  assign take_outcome = idle && outcome_due && outcome_first && cycle_le(
+      outcome_head.due, release_bound
+  );
   assign take_release = idle && release_due && release_first;
-  assign take_event = idle && event_due && event_first &&
-      !cycle_le(release_bound, evq.event_head.due);
+  assign take_event = idle && event_due && event_first && !cycle_le(
+      release_bound, evq.event_head.due
+  );
   assign take_decision = idle && caught_up && root.take_valid && tenants_quiet &&
       evq.grant_room && (outcome_level < LEVEL_W'(OUTCOME_DEPTH - 1));
 
@@ -421,10 +440,10 @@ module nmt_sched
   // --------------------------------------------------------------------------
   // The release list follows the cycle of the job in hand, or of the oldest
   // input waiting, and every job reads the time base of its own cycle.
-  cycle_t front_request;
-  cycle_t front_cycle;
-  time_t  front_time;
-  logic   time_load_q;
+  cycle_t                     front_request;
+  cycle_t                     front_cycle;
+  time_t                      front_time;
+  logic                       time_load_q;
 
   always_comb begin
     front_request = now_q;
@@ -465,8 +484,8 @@ module nmt_sched
   // Event job kind
   // --------------------------------------------------------------------------
   // nmt_evt has checked and classified the event in its visibility cycle.
-  logic                       event_post_grant;
-  backlog_e                   event_backlog;
+  logic     event_post_grant;
+  backlog_e event_backlog;
 
   assign event_post_grant = event_q.flags[EVT_FLAG_POST_GRANT];
 

@@ -36,21 +36,21 @@ package nmt_sched_pkg;
   typedef logic [FLOW_COUNT_W-1:0] flow_count_t;
 
   typedef struct packed {
-    logic          configured;
-    tenant_phase_e phase;
-    class_id_t     cls;
-    inv_weight_t   inv_weight;
-    sigma_t        sigma;
-    tag_t          finish;
-    logic          head_valid;
-    flow_id_t      head_flow;
-    len_t          head_len;
-    tag_t          head_finish;
-    inv_weight_t   head_inv_weight;
-    flow_id_t      deferred_flow;
-    flow_count_t   flow_count;
-    logic          shaped;
-    logic          grant_wait;
+    logic                                configured;
+    tenant_phase_e                       phase;
+    class_id_t                           cls;
+    inv_weight_t                         inv_weight;
+    sigma_t                              sigma;
+    tag_t                                finish;
+    logic                                head_valid;
+    flow_id_t                            head_flow;
+    len_t                                head_len;
+    tag_t                                head_finish;
+    inv_weight_t                         head_inv_weight;
+    flow_id_t                            deferred_flow;
+    flow_count_t                         flow_count;
+    logic                                shaped;
+    logic                                grant_wait;
     logic [TIME_NS_W+RELEASE_FRAC_W-1:0] grant_release;
   } tenant_rec_t;
 

@@ -53,10 +53,10 @@ module nmt_sched_release_time
   // from the time base instead. A cycle older than the history is found by
   // counting the increment back from now, which is exact while the increment
   // has not changed since that cycle.
-  logic              bypass_q;
-  logic              far_q;
-  time_t             time_now_q;
-  logic [BACK_W-1:0] back_q;
+  logic               bypass_q;
+  logic               far_q;
+  time_t              time_now_q;
+  logic  [BACK_W-1:0] back_q;
 
   always_ff @(posedge clk) begin
     bypass_q   <= req_cycle == now;
