@@ -2373,6 +2373,11 @@ static int command_could_precede(uint64_t decision) {
          board.doorbells.item[board.doorbells.head].accepted + NMT_N_VIS <= decision;
 }
 
+/* Late decisions are failed one by one up to this count, and the rest once
+ * in nmt_model_final, so that a design that misses the bound on every
+ * release still runs its test to the end */
+#define BOUND_REPORTED 4
+
 /* The grant FIFO had room from the release on when no grant was held at the
  * channel from the cycle before the release. A time increment above the
  * reset value between the due cycle and the decision leaves the bound out,
@@ -2397,6 +2402,7 @@ static void release_bound(const held_t *g) {
     if (b->late > board.bound_worst) board.bound_worst = b->late;
     if (b->late <= 0) continue;
     board.bound_late++;
+    if (board.bound_late > BOUND_REPORTED) continue;
     board_fail("release bound: %s %u due at %llu ns with %u entries ahead, visible in cycle "
                "%llu, decided in cycle %llu, %lld cycles after ceil(R) + 60 ns + 2k",
                b->tenant_entry ? "tenant" : "flow", b->id, (unsigned long long)b->due_ns,
@@ -2580,6 +2586,9 @@ int nmt_model_final(long long cycle) {
   if (QUEUE_LEFT(board.posted))
     board_fail("%llu command results not compared", (unsigned long long)QUEUE_LEFT(board.posted));
   if (board.bucket) bucket_report(board.bucket, stdout);
+  if (board.bound_late > BOUND_REPORTED)
+    board_fail("release bound: %llu decisions late in all, the worst by %lld cycles",
+               (unsigned long long)board.bound_late, (long long)board.bound_worst);
   printf("model: release bound checked on %llu decisions, %llu late, worst %lld cycles against "
          "the bound; %llu not bounded as the class could not take part, %llu as a grant was "
          "held, %llu as the time increment was above its reset value\n",

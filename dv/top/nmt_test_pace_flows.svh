@@ -93,8 +93,10 @@ class nmt_test_pace_multi extends nmt_pace_base;
     nmt_tb_log::info($sformatf("%0d paced grants checked by the pacing checker",
                                env.scoreboard.paced_grants()));
     nmt_tb_log::check(env.scoreboard.paced_grants() >= 149, "paced grants reached the checker");
+    // The tenant is the only one of its class and refills after every
+    // grant, so its class cannot take part from every release on and the
+    // release bound does not apply here
     close_checks(1'b1);
-    expect_bound_checks(1, "paced flows of one tenant");
   endtask
 
 endclass

@@ -43,6 +43,7 @@ class nmt_test_release_flows extends nmt_pace_base;
     longint unsigned reference_edge;
     longint unsigned reference_ns;
     longint reply;
+    int unsigned shown;
     grant_rec_t list[$];
 
     bring_up();
@@ -69,12 +70,13 @@ class nmt_test_release_flows extends nmt_pace_base;
     env.watchdog.expect_progress("planned backlogs", 4000);
     due_ns = 0;
     late_setup = 0;
+    shown = 0;
     foreach (flows[i]) begin
       @(env.sys.cb);
       // verilator lint_off ZERODLY
       #(CLK_PERIOD_PS / 2);
       // verilator lint_on ZERODLY
-      accept_edge = tb_cycle() + 1;
+      accept_edge = tb_cycle() + 2;
       visible_ns = ceil_time(time_raw_now() + longint'(accept_edge + N_VIS - tb_cycle()) *
                              longint'(TIME_INC_ONE_NS));
       if (i == 0) begin
@@ -89,7 +91,7 @@ class nmt_test_release_flows extends nmt_pace_base;
         #(CLK_PERIOD_PS / 2);
         // verilator lint_on ZERODLY
       end
-      accept_edge = tb_cycle() + 1;
+      accept_edge = tb_cycle() + 2;
       visible_ns = reference_ns + (accept_edge + N_VIS - reference_edge);
       len = 32'((due_ns - visible_ns) / PACE_NS);
       if (len < LEN_MIN || len > LEN_MAX) begin
@@ -109,9 +111,17 @@ class nmt_test_release_flows extends nmt_pace_base;
                          "time base at one ns per cycle");
 
     // First grants. Every post-grant event must come before N.
+    nmt_tb_log::info($sformatf("%0d backlogs placed, common due time %0d ns, time base %0d ns",
+                               flows.size(), due_ns, time_ns_now()));
     enable(1'b1);
     env.watchdog.expect_progress("first grants", 20_000);
-    while (grants_seen() < COUNT && time_ns_now() + 2000 < due_ns) env.cycles(64);
+    while (grants_seen() < COUNT && time_ns_now() + 2000 < due_ns) begin
+      env.cycles(64);
+      if (grants_seen() / 128 > shown) begin
+        shown = grants_seen() / 128;
+        nmt_tb_log::info($sformatf("%0d first grants by %0d ns", grants_seen(), time_ns_now()));
+      end
+    end
     env.cycles(N_VIS + 16);
     nmt_tb_log::check(grants_seen() == COUNT && time_ns_now() + 1000 < due_ns, $sformatf(
                       "%0d of %0d first grants before %0d ns, time base %0d ns", grants_seen(),

@@ -117,7 +117,6 @@ class nmt_test_shape_long extends nmt_pace_base;
     longint deadline;
 
     bring_up();
-    set_increment(TIME_INC_ONE_NS);
     tenant = env.rng.below(TENANTS);
     for (int unsigned k = 0; k < 2; k++) begin
       do flow = env.rng.below(FLOWS); while (taken(flows, flow));
@@ -125,6 +124,10 @@ class nmt_test_shape_long extends nmt_pace_base;
     end
     setup_paced_tenant(tenant, 0, tenant_rate(400_000.0), LEN_MAX, flows, '{0, 0});
     collect();
+
+    // The command checks of the scenario base read effect cycles from result
+    // times at the reset increment, so the increment changes after them
+    set_increment(TIME_INC_ONE_NS);
     enable(1'b1);
     env.cycles(N_VIS + 2);
 
