@@ -45,9 +45,10 @@ test-top-pace-random: $(PACING_TOP_TB)
 # ----------------------------------------------------------------------------
 # Rate with a paced share of the flows
 # ----------------------------------------------------------------------------
-# The uniform rate scenario with every fourth flow paced. It configures all
-# 4,096 flows and runs longer than a minute, so it stays outside make test,
-# like rate-top-full.
+# The uniform rate scenario with every fourth flow paced at 10 Gb/s. Like
+# rate-top, it prints RATE lines and fails only when the run fails.
 .PHONY: rate-top-paced
+TESTS += rate-top-paced
+
 rate-top-paced: $(PACING_TOP_TB)
 	$(call rate_run,reduced,paced,lapis,391,20000)
