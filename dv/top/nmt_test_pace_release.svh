@@ -19,7 +19,8 @@ class nmt_test_release_flows extends nmt_pace_base;
 
   localparam int unsigned COUNT = 1024;
   localparam int unsigned PACE_NS = 32;
-  localparam int unsigned LEAD_LEN = 9000;
+  localparam int unsigned LEAD_LEN = 9216;
+  localparam int unsigned GAP = 64;
 
   function new(nmt_tb_env env);
     super.new(env, "release_flows");
@@ -89,13 +90,16 @@ class nmt_test_release_flows extends nmt_pace_base;
     lag = longint'(env.qm.log[$].cycle) - longint'(accept_edge);
     nmt_tb_log::info($sformatf("event accepted %0d edges after a frame added mid-cycle", lag));
 
-    // First backlogs, one flow at a time with the block disabled
+    // First backlogs, one flow at a time with the block disabled. The gap
+    // lets the event queue empty, because evt_ready falls while it is full
+    // and a late acceptance moves the flow's release time.
     env.watchdog.expect_progress("planned backlogs", 4000);
     due_ns = 0;
     late_setup = 0;
     off_due = 0;
     shown = 0;
     foreach (flows[i]) begin
+      env.cycles(GAP);
       @(env.sys.cb);
       // verilator lint_off ZERODLY
       #(CLK_PERIOD_PS / 2);
