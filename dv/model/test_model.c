@@ -665,6 +665,48 @@ static void scoreboard_calls(void) {
          "scoreboard: errors %x dropped %d", nmt_model_error_bits(), nmt_model_dropped());
 }
 
+static void tenant_tag_at_release(void) {
+  /* Tenants 0 (flow 0, shaped at 1 byte per ns, burst 1,500) and 1 (flow 1,
+   * unshaped) share class 0 with sigma 1/2. V_c stays 0 over these four
+   * decisions of the class (D_V = 16).
+   *   64, 65       both listed, S 0, F 1,000
+   *   70           grant f0 (earlier listing), tokens 500, deferred
+   *   72           grant f1, deferred
+   *   159, 161     refills list t0 and t1 with S 1,000, F 2,000
+   *   170 (T 338)  grant f0 (earlier listing), tokens 700 - 1,000 = -300,
+   *                release at 638, deferred
+   *   172          grant f1, whose post-grant event at 173 gives 1,500 bytes
+   *   259          t0's outcome has a head and negative tokens: it waits,
+   *                untagged, so F_t0 stays 2,000
+   *   261          t1 listed with S 2,000, F 3,500
+   *   320 (T 638)  t0 due, visible at 332 and tagged S 2,000, F 3,000
+   * At 340 the clamp raises V_c to 2,000, both are eligible and t0's F of
+   * 3,000 wins. Tagging t0 at its outcome as well would give it S 3,000 and
+   * F 4,000, and flow 1 would be granted. */
+  nmt_model_init(64, 8);
+  nmt_model_set_increment(0, INC_TWO);
+  nmt_model_set_class(1, 0, SIGMA_HALF, 0, 0, 0, NMT_INFLIGHT_MAX);
+  EXPECT(command(25, NMT_CMD_CFG_TENANT, 0, 0, INV_ONE, SIGMA_ONE, RATE_ONE, INV_RATE_ONE, 1500) ==
+             NMT_CMD_OK,
+         "tag at release: configure");
+  configure(26, 1, 0, INV_ONE, SIGMA_ONE);
+  add_flow(30, 0, 0, INV_ONE, 0);
+  add_flow(31, 1, 1, INV_ONE, 0);
+  nmt_model_post_event(40, 0, FRAME, 0);
+  nmt_model_post_event(41, 1, FRAME, 0);
+  expect_grant("tag at release", 70, 0, 0, FRAME);
+  nmt_model_post_event(71, 0, FRAME, NMT_EVT_POST_GRANT);
+  expect_grant("tag at release", 72, 1, 0, FRAME);
+  nmt_model_post_event(73, 1, FRAME, NMT_EVT_POST_GRANT);
+  expect_time("tag at release", 170, 0, 338);
+  nmt_model_post_event(171, 0, FRAME, NMT_EVT_POST_GRANT);
+  expect_grant("tag at release", 172, 1, 0, FRAME);
+  nmt_model_post_event(173, 1, 1500, NMT_EVT_POST_GRANT);
+  expect_states("tag at release", 300, 0, NMT_TENANT_WAITING, 0, NMT_FLOW_HEAD);
+  expect_time("tag at release", 340, 0, 678);
+  expect_grant("tag at release", 342, 1, 0, 1500);
+}
+
 static void release_bound_calls(void) {
   /* One flow paced at 1 ns per byte, at the reset increment. The backlog
    * visible at 124 has R = T(124) = 289.41 ns, which is not due until 125
@@ -725,6 +767,7 @@ int main(void) {
   pacing();
   release_order();
   token_bucket();
+  tenant_tag_at_release();
   time_base();
   refusals();
   scoreboard_calls();
