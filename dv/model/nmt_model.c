@@ -470,9 +470,6 @@ static uint32_t choose_tenant(mclass_t *c, uint64_t *vtime) {
 /* ----------------------------------------------------------------------------
  * Release list
  * ----------------------------------------------------------------------------
- * Not yet exercised at the top level, where the release list, pacing and
- * tenant shaping are not built yet. The hand-worked cases cover them.
- *
  * Entries are ordered by release key (the ceiling of the release time) and
  * then by stamp. Release horizons stay below 2^23 ns, so the full-width
  * ceiling orders them as the wrap-safe key does.
