@@ -8,11 +8,21 @@ class nmt_test_rs_visibility extends nmt_rs_base;
   localparam int unsigned ADD_CLASS = 3;
   localparam int unsigned OUTCOME_CLASS = 4;
 
-  localparam int unsigned DECISION_ROUNDS = 9;
-  localparam int unsigned ADD_PROBES = 10;
+  // Rounds are repeated until the offsets they aim at are reached, or the
+  // round limit is used up, because the block chooses its decision cycles
+  localparam int unsigned DECISION_ROUNDS = 16;
+  localparam int unsigned ADD_PROBES = 24;
   localparam int unsigned OUTCOME_ROUNDS = 4;
+  localparam int unsigned OUTCOME_ATTEMPTS = 16;
+
+  // Cycles from the start of an add probe to its doorbell
+  localparam int unsigned DOORBELL_LEAD = 6;
 
   // Tenant and flow ids of each part
+  localparam int unsigned LONG_TENANT = 0;
+  localparam int unsigned SHORT_TENANT = 1;
+  localparam int unsigned LONG_FLOW = 100;
+  localparam int unsigned SHORT_FLOW = 200;
   localparam int unsigned ADD_TENANT = 20;
   localparam int unsigned REFILL_TENANT = 21;
   localparam int unsigned RIVAL_TENANT = 22;
@@ -40,13 +50,10 @@ class nmt_test_rs_visibility extends nmt_rs_base;
   task automatic configure();
     longint unsigned sum;
 
-    // Two one-flow tenants per decision round
-    set_class_sigma(DECISION_CLASS, scenario_sigma(2 * DECISION_ROUNDS *
-                                                   scenario_weight(INV_WEIGHT_ONE)));
-    for (int k = 0; k < DECISION_ROUNDS; k++) begin
-      setup_tenant(2 * k, DECISION_CLASS, INV_WEIGHT_ONE, '{100 + k}, '{INV_WEIGHT_ONE});
-      setup_tenant(2 * k + 1, DECISION_CLASS, INV_WEIGHT_ONE, '{200 + k}, '{INV_WEIGHT_ONE});
-    end
+    // Two one-flow tenants serve every decision round
+    set_class_sigma(DECISION_CLASS, scenario_sigma(2 * scenario_weight(INV_WEIGHT_ONE)));
+    setup_tenant(LONG_TENANT, DECISION_CLASS, INV_WEIGHT_ONE, '{LONG_FLOW}, '{INV_WEIGHT_ONE});
+    setup_tenant(SHORT_TENANT, DECISION_CLASS, INV_WEIGHT_ONE, '{SHORT_FLOW}, '{INV_WEIGHT_ONE});
 
     // Flows of the add probes are added one by one later
     cfg_tenant(ADD_TENANT, ADD_CLASS, INV_WEIGHT_ONE, scenario_sigma(
@@ -74,77 +81,87 @@ class nmt_test_rs_visibility extends nmt_rs_base;
   // --------------------------------------------------------------------------
   // Event against a decision
   // --------------------------------------------------------------------------
-  // Tenant 2k holds a 9,000-byte frame in the paused class, and tenant
-  // 2k + 1 gets a 64-byte frame timed around the first decision after the
-  // pause is lifted. A decision that sees the short frame takes it.
+  // The long tenant holds a 9,000-byte frame in the paused class, and the
+  // short tenant gets a 64-byte frame timed around the first decision after
+  // the pause is lifted. A decision that sees the short frame takes it,
+  // because the short tenant's tags never trail the long one's. Each round
+  // aims at an offset not yet reached, from the decision latency of the last
+  // round whose decision did not wait for the event.
   task automatic event_against_decision();
-    int offsets[$];
+    int targets[3];
     longint latency;
-    longint base;
     longint lift;
     longint arrival;
     longint lag;
     longint visible;
     longint decision;
-    int unsigned long_flow;
-    int unsigned short_flow;
+    longint base;
     int unsigned log_from;
     int unsigned grant_from;
     int index;
+    int aim;
+    int jitter;
     int unsigned expected;
     bit ok;
 
-    offsets = '{0, -1, 0, 1, -2, 2, -1, 0, 1};
-    latency = 0;
+    targets = '{-1, 0, 1};
     set_pause(DECISION_CLASS, 1'b1);
-    for (int k = 0; k < DECISION_ROUNDS; k++) begin
-      long_flow  = 100 + k;
-      short_flow = 200 + k;
-      env.watchdog.expect_progress($sformatf("decision round %0d", k), 6000);
+
+    // Decision latency after the pause is lifted, with no event near it
+    env.watchdog.expect_progress("decision calibration", 8000);
+    log_from = env.qm.log.size();
+    env.qm.add_frame(LONG_FLOW, 9000);
+    wait_event_of(LONG_FLOW, log_from, 1'b0, 2000, "long frame", arrival);
+    env.cycles(N_VIS + 4);
+    grant_from = env.monitor.grants.size();
+    base = env.cycle_now() + 40;
+    pause_at(DECISION_CLASS, 1'b0, base, "lift", ok);
+    lift = base + longint'(N_XOFF);
+    wait_grant_of(LONG_FLOW, grant_from, 4000, "calibration", index);
+    if (index < 0) return;
+    latency = decision_of(env.monitor.grants[index]) - lift;
+    nmt_tb_log::info($sformatf("decision %0d cycles after the pause is seen", latency));
+    nmt_tb_log::check(latency >= 0, "decision before the lifted pause is seen");
+    round_rest();
+
+    for (int k = 0; k < DECISION_ROUNDS && !offsets_reached(decision_hits); k++) begin
+      env.watchdog.expect_progress($sformatf("decision round %0d", k), 8000);
+      aim = targets[0];
+      foreach (targets[i])
+        if (decision_hits[targets[i]+OFFSET_SPAN] == 0) begin
+          aim = targets[i];
+          if (env.rng.below(2) == 0) break;
+        end
+      jitter   = (k < 3) ? 0 : int'(env.rng.range(0, 6)) - 3;
       log_from = env.qm.log.size();
-      env.qm.add_frame(long_flow, 9000);
-      wait_event_of(long_flow, log_from, 1'b0, 2000, "long frame", arrival);
+      env.qm.add_frame(LONG_FLOW, 9000);
+      wait_event_of(LONG_FLOW, log_from, 1'b0, 2000, "long frame", arrival);
       env.cycles(N_VIS + 4);
       base       = env.cycle_now() + 40;
       grant_from = env.monitor.grants.size();
 
-      // Round 0 measures the decision latency after the pause is lifted
-      if (k == 0) begin
-        pause_at(DECISION_CLASS, 1'b0, base, "lift", ok);
-        lift = base + longint'(N_XOFF);
-        wait_grant_of(long_flow, grant_from, 4000, "calibration", index);
-        if (index < 0) return;
-        latency = decision_of(env.monitor.grants[index]) - lift;
-        nmt_tb_log::info($sformatf("decision %0d cycles after the pause is seen", latency));
-        nmt_tb_log::check(latency >= 0, "decision before the lifted pause is seen");
-        drain(4000, "calibration round");
-        set_pause(DECISION_CLASS, 1'b1);
-        env.cycles(N_XOFF + 2);
-        continue;
-      end
-
       // Event acceptance and pause lift in cycle order. The event is driven
       // one cycle ahead of its acceptance, the pause in its own cycle.
-      lag = longint'(N_XOFF) + latency + longint'(offsets[k]) - longint'(N_VIS);
+      lag     = longint'(N_XOFF) + latency + longint'(aim) + longint'(jitter) - longint'(N_VIS);
       lift    = (lag >= 0) ? base : base - lag;
       arrival = (lag >= 0) ? base + lag : base;
       if (arrival - 1 <= lift) begin
         mid_cycle(arrival - 1, "short frame", ok);
-        env.qm.add_frame(short_flow, LEN_MIN);
+        env.qm.add_frame(SHORT_FLOW, LEN_MIN);
         if (lift > arrival - 1) mid_cycle(lift, "lift", ok);
         pause_now(DECISION_CLASS, 1'b0);
       end else begin
         mid_cycle(lift, "lift", ok);
         pause_now(DECISION_CLASS, 1'b0);
         mid_cycle(arrival - 1, "short frame", ok);
-        env.qm.add_frame(short_flow, LEN_MIN);
+        env.qm.add_frame(SHORT_FLOW, LEN_MIN);
       end
       lift += longint'(N_XOFF);
 
-      wait_grant_of(short_flow, grant_from, 4000, "short frame", index);
-      wait_grant_of(long_flow, grant_from, 4000, "long frame", index);
-      index = first_decision_from(DECISION_CLASS, lift, grant_from);
-      arrival = accepted_from(short_flow, log_from, 1'b0);
+      wait_grant_of(SHORT_FLOW, grant_from, 4000, "short frame", index);
+      wait_grant_of(LONG_FLOW, grant_from, 4000, "long frame", index);
+      index   = first_decision_from(DECISION_CLASS, lift, grant_from);
+      arrival = accepted_from(SHORT_FLOW, log_from, 1'b0);
       if (index < 0 || arrival < 0) begin
         nmt_tb_log::error($sformatf("decision round %0d: grant or event missing", k));
         continue;
@@ -153,43 +170,63 @@ class nmt_test_rs_visibility extends nmt_rs_base;
       // The first decision takes the short frame exactly when it sees it
       decision = decision_of(env.monitor.grants[index]);
       visible  = arrival + longint'(N_VIS);
-      expected = (visible <= decision) ? short_flow : long_flow;
+      expected = (visible <= decision) ? SHORT_FLOW : LONG_FLOW;
       nmt_tb_log::check_eq(64'(env.monitor.grants[index].flow), 64'(expected), $sformatf(
                            "decision round %0d: first decision %0d, short frame visible in %0d",
                            k, decision, visible));
       count_hit(decision_hits, visible - decision);
-      nmt_tb_log::info($sformatf("decision round %0d: event visible %0d cycles from the decision",
-                                 k, visible - decision));
-      drain(4000, $sformatf("decision round %0d", k));
-      set_pause(DECISION_CLASS, 1'b1);
-      env.cycles(N_XOFF + 2);
+      nmt_tb_log::info($sformatf(
+                       "decision round %0d: aimed at %0d, event visible %0d cycles from the decision, %0d cycles after the pause is seen",
+                       k, aim + jitter, visible - decision, decision - lift));
+      if (expected == LONG_FLOW) latency = decision - lift;
+      round_rest();
     end
     set_pause(DECISION_CLASS, 1'b0);
+  endtask
+
+  // Both one-flow tenants inactive again, with the class paused
+  task automatic round_rest();
+    drain(4000, "decision round");
+    set_pause(DECISION_CLASS, 1'b1);
+    env.cycles(N_VIS + N_REFILL + 16);
   endtask
 
   // --------------------------------------------------------------------------
   // Add flow and its first event
   // --------------------------------------------------------------------------
-  // The doorbell and the event are started together with a varied gap, and
-  // the offset between the event's visibility and the effect cycle E is read
-  // back from the result. Before E the flow is free and the event dropped.
+  // The doorbell follows the start of a probe by a fixed lead, and the event
+  // is aimed at an offset from the doorbell's effect, with the doorbell
+  // latency of the probe before. The offset between the event's visibility
+  // and the effect cycle E is read back from the result. Before E the flow is
+  // free and the event dropped.
   task automatic add_against_event();
-    int delays[$];
+    int targets[3];
+    int aim;
     int unsigned flow;
     int unsigned len;
     int unsigned log_from;
     longint start;
     longint arrival;
     longint offset;
+    longint doorbell;
+    longint write_latency;
     axil_result_t result;
     reg_data_t value;
     reg_data_t args[CMD_ARG_WORDS];
     bit ok;
 
-    delays = '{0, 1, 2, 3, 4, 5, 6, 7, 8, 9};
-    for (int p = 0; p < ADD_PROBES; p++) begin
+    targets       = '{-1, 0, 1};
+    write_latency = 3;
+    for (int p = 0; p < ADD_PROBES && !offsets_reached(add_hits); p++) begin
       flow = 300 + p;
       len  = env.rng.range(LEN_MIN, LEN_MAX);
+      aim  = targets[p%3];
+      if (p >= 3)
+        foreach (targets[i])
+          if (add_hits[targets[i]+OFFSET_SPAN] == 0) begin
+            aim = targets[i];
+            break;
+          end
       env.watchdog.expect_progress($sformatf("add probe %0d", p), 6000);
       args    = '{default: '0};
       args[0] = (reg_data_t'(ADD_TENANT) << 16) | reg_data_t'(flow);
@@ -204,19 +241,26 @@ class nmt_test_rs_visibility extends nmt_rs_base;
       log_from = env.qm.log.size();
       start    = env.cycle_now();
       fork
-        env.master.write(REG_CMD_DOORBELL, 32'(CMD_ADD_FLOW), '1, result, AXIL_ORDER_TOGETHER);
-        event_at(flow, len, start + 3 + longint'(delays[p]), "first event", ok);
+        begin
+          env.cycles(DOORBELL_LEAD);
+          env.master.write(REG_CMD_DOORBELL, 32'(CMD_ADD_FLOW), '1, result, AXIL_ORDER_TOGETHER);
+        end
+        event_at(flow, len, start + longint'(DOORBELL_LEAD) + write_latency + longint'(aim),
+                 "first event", ok);
       join
       nmt_tb_log::check(result.done && result.resp == AXI_RESP_OKAY, "add flow doorbell");
+      doorbell      = env.cycle_of(result.rise_edge);
+      write_latency = doorbell - start - longint'(DOORBELL_LEAD);
       owed.push_back('{opcode: CMD_ADD_FLOW, status: CMD_OK, what: $sformatf("add flow %0d", flow)});
       flow_tenant[flow]     = ADD_TENANT;
       flow_inv_weight[flow] = INV_WEIGHT_ONE;
       collect(0);
       wait_event_of(flow, log_from, 1'b0, 2000, "first event", arrival);
-      offset  = arrival + longint'(N_VIS) - last_effect;
+      offset = arrival + longint'(N_VIS) - last_effect;
       count_hit(add_hits, offset);
-      nmt_tb_log::info($sformatf("add probe %0d: effect cycle %0d, event visible %0d cycles from it",
-                                 p, last_effect, offset));
+      nmt_tb_log::info($sformatf(
+                       "add probe %0d: aimed at %0d, doorbell effect in %0d, effect cycle %0d, event visible %0d cycles from it",
+                       p, aim, doorbell, last_effect, offset));
 
       // Dropped before E, a new backlog from E on
       env.until_cycle(arrival + longint'(N_VIS) + 4);
@@ -303,7 +347,11 @@ class nmt_test_rs_visibility extends nmt_rs_base;
   // A one-frame flow is granted, its tenant defers, and the post-grant
   // EMPTY at s starts a refill with nothing listed. The second flow's event
   // is visible at s + N_REF, so the outcome first makes the tenant inactive
-  // and the event then makes the flow its head at once.
+  // and the event then makes the flow its head at once. The outcome tags the
+  // tenant as a new backlog against the lagged V_c, so the tenant need not
+  // win the first decision from then on. The grant order against the rivals
+  // is left to the model, and the test checks that the flow is not granted
+  // before the outcome.
   task automatic event_at_outcome();
     int unsigned first;
     int unsigned second;
@@ -316,9 +364,9 @@ class nmt_test_rs_visibility extends nmt_rs_base;
     longint decision;
     bit ok;
 
-    for (int j = 0; j < OUTCOME_ROUNDS; j++) begin
-      first  = 600 + 2 * j;
-      second = 601 + 2 * j;
+    for (int j = 0; j < OUTCOME_ATTEMPTS && outcome_hits < OUTCOME_ROUNDS; j++) begin
+      first  = 600 + 2 * (j % OUTCOME_ROUNDS);
+      second = first + 1;
       env.watchdog.expect_progress($sformatf("outcome round %0d", j), 8000);
       top_up_rivals();
       log_from   = env.qm.log.size();
@@ -330,31 +378,34 @@ class nmt_test_rs_visibility extends nmt_rs_base;
       if (reply < 0) continue;
       start = reply + longint'(N_VIS);
       event_at(second, LEN_MIN, reply + longint'(N_REFILL), "second flow", ok);
-      if (!ok) continue;
+      if (!ok) begin
+        env.qm.add_frame(second, LEN_MIN);
+      end
       wait_grant_of(second, grant_from, 6000, "second flow", index);
       if (index < 0) continue;
       arrival = accepted_from(second, log_from, 1'b0);
+      decision = decision_of(env.monitor.grants[index]);
       if (arrival != reply + longint'(N_REFILL)) begin
-        nmt_tb_log::info($sformatf("outcome round %0d: event taken in %0d, not at the outcome %0d",
+        nmt_tb_log::info($sformatf("outcome round %0d: event visible in %0d, not at the outcome %0d",
                                    j, arrival + longint'(N_VIS), start + longint'(N_REFILL)));
+        env.cycles(N_VIS + N_REFILL);
         continue;
       end
       outcome_hits++;
-      decision = decision_of(env.monitor.grants[index]);
       nmt_tb_log::check(decision >= start + longint'(N_REFILL), $sformatf(
                         "outcome round %0d: second flow decided in %0d, before the outcome %0d", j,
                         decision, start + longint'(N_REFILL)));
-      nmt_tb_log::check_eq(64'(index), 64'(first_decision_from(OUTCOME_CLASS, start +
-                                                                longint'(N_REFILL), grant_from)),
-                           $sformatf(
-                           "outcome round %0d: second flow taken by the first decision from %0d",
-                           j, start + longint'(N_REFILL)));
+      nmt_tb_log::info($sformatf(
+                       "outcome round %0d: event visible at the outcome %0d, second flow decided in %0d",
+                       j, start + longint'(N_REFILL), decision));
+      env.cycles(N_VIS + N_REFILL);
     end
   endtask
 
   // A two-frame flow alone in its tenant: the tenant defers at the first
   // grant, and the post-grant event at v places the flow before the refill
-  // it starts, so that the flow is the outcome's head at v + N_REF.
+  // it starts, so that the flow is the outcome's head at v + N_REF. As above,
+  // which decision takes it is left to the model.
   task automatic deferred_reply();
     int unsigned flow;
     int unsigned log_from;
@@ -384,10 +435,6 @@ class nmt_test_rs_visibility extends nmt_rs_base;
       nmt_tb_log::check(decision >= outcome, $sformatf(
                         "deferral round %0d: second frame decided in %0d, before the outcome %0d",
                         j, decision, outcome));
-      nmt_tb_log::check_eq(64'(second_index), 64'(first_decision_from(OUTCOME_CLASS, outcome,
-                                                                       first_index + 1)), $sformatf(
-                           "deferral round %0d: second frame taken by the first decision from %0d",
-                           j, outcome));
     end
   endtask
 
@@ -397,6 +444,11 @@ class nmt_test_rs_visibility extends nmt_rs_base;
   function void count_hit(ref int unsigned hits[2*OFFSET_SPAN+1], input longint offset);
     if (offset >= -longint'(OFFSET_SPAN) && offset <= longint'(OFFSET_SPAN))
       hits[int'(offset)+OFFSET_SPAN]++;
+  endfunction
+
+  function bit offsets_reached(const ref int unsigned hits[2*OFFSET_SPAN+1]);
+    for (int offset = -1; offset <= 1; offset++) if (hits[offset+OFFSET_SPAN] == 0) return 1'b0;
+    return 1'b1;
   endfunction
 
   function void check_hits(string what, const ref int unsigned hits[2*OFFSET_SPAN+1]);
@@ -432,6 +484,7 @@ class nmt_test_rs_visibility extends nmt_rs_base;
     check_hits("event against a decision", decision_hits);
     check_hits("add flow against an event", add_hits);
     nmt_tb_log::check(outcome_hits != 0, "no event visible exactly at a refill outcome");
+    nmt_tb_log::info($sformatf("%0d events visible exactly at a refill outcome", outcome_hits));
     nmt_tb_log::check(defer_hits != 0, "no post-grant event of a deferred tenant");
     drain(60000, "rivals");
     close_checks(1'b1);
