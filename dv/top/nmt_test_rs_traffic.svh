@@ -6,6 +6,12 @@ class nmt_test_rs_traffic extends nmt_rs_base;
   localparam int unsigned RESETS = 2;
   localparam int unsigned PAUSED_CLASS = 7;
   localparam reg_addr_t REG_CYCLE0 = REG_CMD_ARG0 + 12'h014;
+  localparam reg_data_t CYCLE0_FIELDS = 32'h00FF_FFFF;
+
+  // Post-grant events of grants taken after the hold are sent only after
+  // the reset, which discards them
+  localparam int unsigned REPLY_HOLD = 1_000_000;
+  localparam int unsigned HOLD_LIMIT = 20_000;
 
   // Walk end after a reset with no traffic, from find_walk_end
   longint      walk_idle;
@@ -26,6 +32,7 @@ class nmt_test_rs_traffic extends nmt_rs_base;
   // Class 0 holds six tenants with one to four flows, so that one-flow
   // tenants defer and the others refill. The tenant of the paused class
   // keeps a committed head and listed flows. Two flows per round stay idle.
+  // They belong to tenant 2, whose sigma counts them.
   task automatic configure(int unsigned round);
     int unsigned base;
     int unsigned flows[$];
@@ -40,6 +47,7 @@ class nmt_test_rs_traffic extends nmt_rs_base;
       sum += scenario_weight(tenant_inv[t]);
     end
     set_class_sigma(0, scenario_sigma(sum));
+    idle_flows = '{base + 80, base + 81};
     for (int t = 0; t < 6; t++) begin
       flows.delete();
       flow_inv.delete();
@@ -47,27 +55,49 @@ class nmt_test_rs_traffic extends nmt_rs_base;
         flows.push_back(base + 8 * t + f);
         flow_inv.push_back((INV_WEIGHT_ONE / 2) << env.rng.below(3));
       end
+      if (t == 2)
+        foreach (idle_flows[i]) begin
+          flows.push_back(idle_flows[i]);
+          flow_inv.push_back(INV_WEIGHT_ONE);
+        end
       setup_tenant(8 * round + t, 0, tenant_inv[t], flows, flow_inv);
     end
     setup_tenant(8 * round + 6, PAUSED_CLASS, INV_WEIGHT_ONE, '{base + 64, base + 65, base + 66},
                  '{INV_WEIGHT_ONE, INV_WEIGHT_ONE, INV_WEIGHT_ONE});
-    idle_flows = '{base + 80, base + 81};
-    foreach (idle_flows[i]) add_flow(idle_flows[i], 8 * round + 2, INV_WEIGHT_ONE);
     collect(0);
   endtask
 
-  // Frames for every non-idle flow. Long post-grant delays keep flows in
-  // service after their grants have been taken.
+  // Frames for every non-idle flow, answered at first after short delays
   task automatic start_traffic();
     foreach (flow_tenant[flow]) begin
       if (flow == idle_flows[0] || flow == idle_flows[1]) continue;
       frames(flow, env.rng.range(3, 6), LEN_MIN, 1500);
     end
-    env.qm.reply_delay_min = 300;
-    env.qm.reply_delay_max = 500;
+    env.qm.reply_delay_min = 1;
+    env.qm.reply_delay_max = 40;
     env.dma.pattern        = READY_RANDOM;
     env.dma.ready_percent  = 60;
     enable(1'b1);
+  endtask
+
+  // Commands left in the queue by the reset, one of them a flush
+  task automatic queue_commands(int unsigned round);
+    reg_data_t args[CMD_ARG_WORDS];
+    cmd_op_e opcodes[4];
+    axil_result_t result;
+    opcodes = '{CMD_NOP, CMD_FLUSH_TENANT, CMD_NOP, CMD_NOP};
+    args    = '{default: '0};
+    args[0] = reg_data_t'(8 * round + 3) << 16;
+    for (int i = 0; i < CMD_ARG_WORDS; i++) begin
+      env.master.write_ok(cmd_arg(i), args[i]);
+      arg_shadow[i] = args[i];
+      arg_known[i]  = 1'b1;
+    end
+    foreach (opcodes[i]) begin
+      env.master.write(REG_CMD_DOORBELL, 32'(opcodes[i]), '1, result);
+      nmt_tb_log::check(result.done && result.resp == AXI_RESP_OKAY, $sformatf(
+                        "round %0d: doorbell %0d before the reset", round, i));
+    end
   endtask
 
   // --------------------------------------------------------------------------
@@ -75,6 +105,7 @@ class nmt_test_rs_traffic extends nmt_rs_base;
   // --------------------------------------------------------------------------
   task automatic reset_in_traffic(int unsigned round);
     int unsigned reset_cycles;
+    int unsigned grants_at_hold;
     int unsigned grants_at_reset;
     int unsigned replies_owed;
     int found;
@@ -87,19 +118,33 @@ class nmt_test_rs_traffic extends nmt_rs_base;
     axil_result_t read_result;
     logic [AXI_DATA_W-1:0] value;
 
-    // Grants are taken for a while, then the channel is closed so that the
-    // grant FIFO holds at least one when the reset comes
+    // Grants are taken for a while. Then the post-grant events of new
+    // grants are held back, so that a granted flow is still in service at
+    // the reset, and the channel is closed after the first such grant so
+    // that the grant FIFO holds the next decision.
     env.watchdog.expect_progress("traffic before the reset", 6000);
     env.cycles(env.rng.range(200, 1200));
+    grants_at_hold = env.monitor.grants.size();
+    env.qm.reply_delay_min = REPLY_HOLD;
+    env.qm.reply_delay_max = REPLY_HOLD;
+    env.watchdog.expect_progress("grant with its post-grant event held", HOLD_LIMIT + 100);
+    deadline = env.cycle_now() + longint'(HOLD_LIMIT);
+    while (env.monitor.grants.size() == grants_at_hold && env.cycle_now() < deadline)
+      @(env.sys.cb);
     env.dma.pattern = READY_NEVER;
-    deadline = env.cycle_now() + 4000;
-    while (!env.gnt.cb.valid && env.cycle_now() < deadline) @(env.sys.cb);
+    env.watchdog.expect_progress("grant waiting in the FIFO", HOLD_LIMIT + 100);
+    deadline = env.cycle_now() + longint'(HOLD_LIMIT);
+    do @(env.sys.cb);
+    while (!(env.gnt.cb.valid && !env.gnt.cb.ready) && env.cycle_now() < deadline);
     env.cycles(env.rng.range(0, 40));
+    queue_commands(round);
 
     // States at the reset, as far as the ports show them
     replies_owed = env.qm.replies.size();
     nmt_tb_log::check(env.gnt.cb.valid, $sformatf("round %0d: no grant waiting in the FIFO",
                                                   round));
+    nmt_tb_log::check(env.monitor.grants.size() > grants_at_hold, $sformatf(
+                      "round %0d: no grant taken after the hold", round));
     nmt_tb_log::check(replies_owed != 0, $sformatf(
                       "round %0d: no granted flow waiting for its post-grant event", round));
     nmt_tb_log::info($sformatf(
@@ -158,7 +203,8 @@ class nmt_test_rs_traffic extends nmt_rs_base;
     end
     if (read_result.done)
       nmt_tb_log::check_cycle(env.cycle_of(read_result.addr_edge), 1, "AR offered in cycle 0");
-    env.master.read_check(REG_CYCLE0, value, '1, "register written in cycle 0");
+    // Reserved bits read zero
+    env.master.read_check(REG_CYCLE0, value & CYCLE0_FIELDS, '1, "register written in cycle 0");
 
     // Registers at reset values, while the walk still keeps the event port
     // closed
