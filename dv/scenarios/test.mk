@@ -11,7 +11,8 @@ SCENARIO_TESTS := test-top-smoke test-top-events test-top-crossing test-top-inse
                   test-top-pending-race test-top-refill-park test-top-clamp-park \
                   test-top-head-clamp test-top-heavy-tenant test-top-dv-lag test-top-class \
                   test-top-xoff test-top-deferral test-top-dominant-2of3 \
-                  test-top-dominant-10of11 test-top-smoke-full
+                  test-top-dominant-10of11 test-top-smoke-full test-top-fairness \
+                  test-top-ties test-top-tag-wrap test-top-equal-ranks test-top-equal-ranks-cmd
 .PHONY: $(SCENARIO_TESTS)
 TESTS += $(SCENARIO_TESTS)
 
@@ -68,6 +69,26 @@ test-top-dominant-2of3: $(SCENARIO_TOP_TB)
 
 test-top-dominant-10of11: $(SCENARIO_TOP_TB)
 	$(call top_run,reduced,dominant_10of11,teasel,241)
+
+# ----------------------------------------------------------------------------
+# Ties, tag wrap, weight limit and equal ranks
+# ----------------------------------------------------------------------------
+test-top-fairness: $(SCENARIO_TOP_TB)
+	$(call top_run,reduced,fairness,aspen,271)
+
+test-top-ties: $(SCENARIO_TOP_TB)
+	$(call top_run,reduced,ties,bramble,281)
+	$(call top_run,reduced,ties,clover,282)
+
+test-top-tag-wrap: $(SCENARIO_TOP_TB)
+	$(call top_run,reduced,tag_wrap,dogwood,291)
+
+test-top-equal-ranks: $(SCENARIO_TOP_TB)
+	$(call top_run,reduced,equal_ranks,eglantine,301)
+
+# Reweight and move among the equal ranks, which need commands not yet built
+test-top-equal-ranks-cmd: $(SCENARIO_TOP_TB)
+	$(call top_run,reduced,equal_ranks_cmd,eglantine,302)
 
 # ----------------------------------------------------------------------------
 # Rate

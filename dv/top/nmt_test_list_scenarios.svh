@@ -7,6 +7,10 @@
 `include "nmt_test_sc_sched.svh"
 `include "nmt_test_sc_fair.svh"
 `include "nmt_test_sc_rate.svh"
+`include "nmt_test_sc_fairness.svh"
+`include "nmt_test_sc_ties.svh"
+`include "nmt_test_sc_tag_wrap.svh"
+`include "nmt_test_sc_equal_ranks.svh"
 
 function automatic nmt_test_base nmt_test_create_scenario(string name, nmt_tb_env env);
   nmt_test_sc_smoke        smoke;
@@ -24,6 +28,10 @@ function automatic nmt_test_base nmt_test_create_scenario(string name, nmt_tb_en
   nmt_test_sc_deferral     deferral;
   nmt_test_sc_dominant     dominant;
   nmt_test_sc_rate         rate;
+  nmt_test_sc_fairness     fairness;
+  nmt_test_sc_ties         ties;
+  nmt_test_sc_tag_wrap     tag_wrap;
+  nmt_test_sc_equal_ranks  equal_ranks;
   case (name)
     "smoke": begin
       smoke = new(env);
@@ -97,6 +105,26 @@ function automatic nmt_test_base nmt_test_create_scenario(string name, nmt_tb_en
     "rate_dominant": begin
       rate = new(env, name, RATE_DOMINANT, "dominant");
       return rate;
+    end
+    "fairness": begin
+      fairness = new(env);
+      return fairness;
+    end
+    "ties": begin
+      ties = new(env);
+      return ties;
+    end
+    "tag_wrap": begin
+      tag_wrap = new(env);
+      return tag_wrap;
+    end
+    "equal_ranks": begin
+      equal_ranks = new(env, name, 1'b0);
+      return equal_ranks;
+    end
+    "equal_ranks_cmd": begin
+      equal_ranks = new(env, name, 1'b1);
+      return equal_ranks;
     end
     default: return null;
   endcase
