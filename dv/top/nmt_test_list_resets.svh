@@ -10,7 +10,11 @@ function automatic nmt_test_base nmt_test_create_reset(string name, nmt_tb_env e
   nmt_test_rs_visibility visibility;
   case (name)
     "reset_traffic": begin
-      traffic = new(env);
+      traffic = new(env, name, 1'b0);
+      return traffic;
+    end
+    "reset_traffic_paced": begin
+      traffic = new(env, name, 1'b1);
       return traffic;
     end
     "visibility": begin

@@ -13,6 +13,10 @@ class nmt_test_rs_traffic extends nmt_rs_base;
   localparam int unsigned REPLY_HOLD = 1_000_000;
   localparam int unsigned HOLD_LIMIT = 20_000;
 
+  // Paced flow at 800 ns per byte (UQ10.22), in a tenant of weight 64
+  localparam int unsigned PACED_INV_RATE = 32'd3_355_443_200;
+  localparam int unsigned PACED_TENANT_INV = INV_WEIGHT_ONE / 64;
+
   // Walk end after a reset with no traffic, from find_walk_end
   longint      walk_idle;
   // Grants the model had not checked when a reset discarded them
@@ -21,9 +25,14 @@ class nmt_test_rs_traffic extends nmt_rs_base;
   int unsigned epoch_start = 0;
   longint      walk_end = -1;
   int unsigned idle_flows[$];
+  int unsigned paced_flow;
 
-  function new(nmt_tb_env env);
-    super.new(env, "reset_traffic");
+  // With a paced flow, a flow waits in the release list at each reset
+  bit          with_paced;
+
+  function new(nmt_tb_env env, string name, bit with_paced);
+    super.new(env, name);
+    this.with_paced = with_paced;
   endfunction
 
   // --------------------------------------------------------------------------
@@ -32,7 +41,9 @@ class nmt_test_rs_traffic extends nmt_rs_base;
   // Class 0 holds six tenants with one to four flows, so that one-flow
   // tenants defer and the others refill. The tenant of the paused class
   // keeps a committed head and listed flows. Two flows per round stay idle.
-  // They belong to tenant 2, whose sigma counts them.
+  // They belong to tenant 2, whose sigma counts them. In the paced variant a
+  // heavy tenant of class 0 holds one flow paced at 10 Mb/s, which its first
+  // grant sends to the release list for far longer than the round lasts.
   task automatic configure(int unsigned round);
     int unsigned base;
     int unsigned flows[$];
@@ -46,8 +57,10 @@ class nmt_test_rs_traffic extends nmt_rs_base;
       tenant_inv[t] = INV_WEIGHT_ONE << env.rng.below(3);
       sum += scenario_weight(tenant_inv[t]);
     end
+    if (with_paced) sum += scenario_weight(PACED_TENANT_INV);
     set_class_sigma(0, scenario_sigma(sum));
     idle_flows = '{base + 80, base + 81};
+    paced_flow = with_paced ? base + 96 : '1;
     for (int t = 0; t < 6; t++) begin
       flows.delete();
       flow_inv.delete();
@@ -64,14 +77,32 @@ class nmt_test_rs_traffic extends nmt_rs_base;
     end
     setup_tenant(8 * round + 6, PAUSED_CLASS, INV_WEIGHT_ONE, '{base + 64, base + 65, base + 66},
                  '{INV_WEIGHT_ONE, INV_WEIGHT_ONE, INV_WEIGHT_ONE});
+    if (with_paced) begin
+      cfg_tenant(8 * round + 7, 0, PACED_TENANT_INV, scenario_sigma(scenario_weight(
+                 INV_WEIGHT_ONE)));
+      add_paced_flow(paced_flow, 8 * round + 7);
+    end
     collect(0);
+  endtask
+
+  task automatic add_paced_flow(int unsigned flow, int unsigned tenant);
+    reg_data_t args[CMD_ARG_WORDS];
+    args = arg_shadow;
+    for (int i = 0; i < CMD_ARG_WORDS; i++) if (!arg_known[i]) args[i] = '0;
+    args[0] = (reg_data_t'(tenant) << 16) | reg_data_t'(flow);
+    args[1] = INV_WEIGHT_ONE;
+    args[4] = PACED_INV_RATE;
+    issue(CMD_ADD_FLOW, args, CMD_OK, $sformatf("add paced flow %0d", flow));
+    flow_tenant[flow]     = tenant;
+    flow_inv_weight[flow] = INV_WEIGHT_ONE;
   endtask
 
   // Frames for every non-idle flow, answered at first after short delays
   task automatic start_traffic();
     foreach (flow_tenant[flow]) begin
       if (flow == idle_flows[0] || flow == idle_flows[1]) continue;
-      frames(flow, env.rng.range(3, 6), LEN_MIN, 1500);
+      if (flow == paced_flow) frames(flow, 3, LEN_MIN, LEN_MIN);
+      else frames(flow, env.rng.range(3, 6), LEN_MIN, 1500);
     end
     env.qm.reply_delay_min = 1;
     env.qm.reply_delay_max = 40;
@@ -100,6 +131,23 @@ class nmt_test_rs_traffic extends nmt_rs_base;
     end
   endtask
 
+  // Waits until the paced flow's post-grant event since the last reset is
+  // visible
+  task automatic wait_paced_reply(int unsigned round, longint deadline);
+    longint paced_reply;
+    do begin
+      paced_reply = -1;
+      foreach (env.qm.log[i])
+        if (env.qm.log[i].flow == paced_flow && env.qm.log[i].flags[EVT_FLAG_POST_GRANT] &&
+            env.cycle_of(env.qm.log[i].cycle) >= 0)
+          paced_reply = env.cycle_of(env.qm.log[i].cycle);
+      if (paced_reply < 0) @(env.sys.cb);
+    end while (paced_reply < 0 && env.cycle_now() < deadline);
+    nmt_tb_log::check(paced_reply >= 0, $sformatf(
+                      "round %0d: paced flow %0d not granted and answered", round, paced_flow));
+    if (paced_reply >= 0) env.until_cycle(paced_reply + longint'(N_VIS) + 1);
+  endtask
+
   // --------------------------------------------------------------------------
   // Reset in traffic
   // --------------------------------------------------------------------------
@@ -124,6 +172,14 @@ class nmt_test_rs_traffic extends nmt_rs_base;
     // that the grant FIFO holds the next decision.
     env.watchdog.expect_progress("traffic before the reset", 6000);
     env.cycles(env.rng.range(200, 1200));
+
+    // The paced flow waits in the release list once its post-grant event
+    // with a length is visible
+    if (with_paced) begin
+      env.watchdog.expect_progress("paced flow in the release list", HOLD_LIMIT + 100);
+      deadline = env.cycle_now() + longint'(HOLD_LIMIT);
+      wait_paced_reply(round, deadline);
+    end
     grants_at_hold = env.monitor.grants.size();
     env.qm.reply_delay_min = REPLY_HOLD;
     env.qm.reply_delay_max = REPLY_HOLD;
@@ -329,7 +385,7 @@ class nmt_test_rs_traffic extends nmt_rs_base;
     env.qm.reply_delay_min = 1;
     env.qm.reply_delay_max = 40;
     foreach (flow_tenant[flow]) begin
-      if (flow == idle_flows[0] || flow == idle_flows[1]) continue;
+      if (flow == idle_flows[0] || flow == idle_flows[1] || flow == paced_flow) continue;
       frames(flow, env.rng.range(2, 5), LEN_MIN, LEN_MAX);
     end
     env.dma.pattern = READY_RANDOM;
