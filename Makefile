@@ -75,10 +75,12 @@ $(BUILD)/elab/top_%.ok: FORCE syn/elab.tcl
 # Tests that fail on the current design stay in the suite. Each one listed
 # here must have an entry in doc/known_issues.rst, and a listed test that
 # starts to pass fails the run so that the list stays true.
-KNOWN_FAIL := test-top-visibility test-top-reset-traffic rate-top \
+KNOWN_FAIL := test-top-visibility test-top-reset-traffic-paced test-top-equal-ranks-cmd \
               test-release-engine-group test-release-engine-tenant \
-              test-top-errors test-top-starvation test-top-cmd-pacing test-top-cmd-states \
-              test-top-withdraw test-top-move test-top-flush
+              test-top-errors test-top-starvation test-top-cmd-states \
+              test-top-withdraw test-top-move test-top-flush \
+              test-top-pace-alone test-top-pace-idle test-top-shape-range test-top-shape-long \
+              test-top-release-wrap test-top-pace-random rate-top-paced
 
 test: tools $(filter-out $(KNOWN_FAIL),$(TESTS))
 	@for known in $(filter $(KNOWN_FAIL),$(TESTS)); do \

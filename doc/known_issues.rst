@@ -16,56 +16,44 @@ runs in make test and is reported there without failing the run.
    * - Item
      - Reason
    * - Decision rate
-     - Missed. nmt_sched applies the inputs and decisions one at a time in
-       the order of specification section 7.2, which makes it exact by
-       construction but issues about one decision every 126 cycles (0.016
-       grants per slot, measured by test-top-heavy-tenant with 32 backlogged
-       tenants in one class) against one per slot. The decision pipeline of
-       architecture section 4.4 is not built: decisions do not overlap, a
-       refill does not run beside later decisions, the class pending set is
-       not carried by the class PUSH_DEQ (refilled tenants are listed by
-       plain PUSHes ahead of the decision), and events are not classified
-       ahead of their visibility cycle. One attempt at overlapping refills
-       was written but not verified and did not land.
-   * - Event bursts hold decisions
-     - A decision is issued only when every input visible before it has been
-       applied. A new backlog costs the sequencer 12 to 20 cycles, so a burst
-       of one event per cycle for hundreds of flows fills the event queue,
-       holds evt_ready low and holds every decision until the burst is
-       applied (about 50,000 to 80,000 cycles for 4,096 flows). rate-top
-       therefore issues no grant in its 20,000-cycle window in any of its
-       three variants, and each variant fails on its own check that the
-       window holds a grant.
-   * - Event errors after the visibility cycle
-     - The error bit and CNT_DROPPED of a dropped event change when the
-       sequencer applies the event, which is later than its visibility cycle
-       (specification section 3.2) whenever a decision or refill is in
-       progress. test-top-events shows it for a post-grant event with a bad
-       length.
-   * - test-top-reset-traffic
-     - Fails on checks of its own: it expects CMD_OK for flow adds that break
-       the sigma rule (the block answers CMD_ERR_SIGMA), a full 32-bit read
-       back of a register with reserved bits, and a granted flow still
-       waiting for its post-grant event at the reset, which the slow decision
-       rate does not produce. The scoreboard found no grant that differs from
-       the model. The test's configuration and expectations are to be
-       corrected.
+     - Missed. nmt_sched applies commands, refill outcomes, releases, event
+       jobs and decisions one at a time in the order of specification section
+       7.2, which makes it exact by construction but slow. make rate-top
+       measures 0.0148 grants per slot in the uniform variant, 0.0147 with
+       one tenant holding class 0 and 0.0147 with one weight-dominant tenant,
+       against one grant per slot. The decision pipeline of architecture
+       section 4.4 is not built: decisions do not overlap, the class pending
+       set is not carried by the class PUSH_DEQ (refilled tenants are listed
+       by plain PUSHes ahead of the decision), and a new backlog costs the
+       sequencer about 22 cycles, so the initial burst of 4,096 first events
+       of make rate-top lasts until about cycle 214,500.
+   * - Release bound
+     - Missed. A paced flow or shaped tenant is decided 20 to 330 cycles after
+       the bound of specification section 6.11 (about 13 cycles after its
+       visibility cycle with k = 0), because the serial sequencer takes about
+       50 cycles from a release to the decision that grants it and more while
+       other inputs wait. test-top-pace-alone, test-top-pace-idle,
+       test-top-shape-range, test-top-shape-long, test-top-release-wrap,
+       test-top-pace-random, test-top-reset-traffic-paced and rate-top-paced
+       fail on this check alone, and their grants match the model. A tenant
+       shaped at 400 Gb/s reaches about 96 Gb/s at the reset increment in
+       test-top-shape-range, limited by the decision rate.
    * - test-top-visibility
-     - Fails. The serial scheduler never issued a decision in the cycles
-       needed to place an event one cycle before, in and after a decision, or
-       an add-flow effect just after an event, so the test's required offsets
-       are not reached, and one of its own expectations of a refill outcome
-       differs from the observed grant while the scoreboard, checking every
-       grant against the model, found no mismatch. Not yet reduced.
-   * - Release list in the decision path
-     - nmt_release is built with its group buffers and two-stage selector and
-       passes its unit tests on a model of the list engine that keeps the
-       engine specification (the test-release targets), but it is not yet instanced in
-       nmt_top. Paced flows and shaped tenants are therefore not scheduled:
-       the pacing time is not advanced at a grant, the token bucket is not
-       filled at a tenant activation, and a paced flow that is not due or a
-       tenant with negative tokens stops the simulation on an assertion. The
-       top-level tests run with pacing and shaping off.
+     - Fails on one check. An event that starts a new backlog and becomes
+       visible in the cycle of a decision or one cycle before it is never
+       reached, because the block then issues the decision 50 to 56 cycles
+       after the event's visibility cycle. Offsets 1, 2, 3 and 7 are reached,
+       and the other parts (add flow against an event at -1, 0 and 1, an event
+       during a refill, an event at a refill outcome, the post-grant event of a
+       deferred tenant) pass. Every grant matches the model.
+   * - Release times of lagging jobs
+     - The sequencer may apply an input long after its logical cycle, and the
+       release routes need the time base of that cycle. The last 2,048
+       cycles are kept, and an older cycle's time is counted back from the
+       present with the time increment, which is exact only while the
+       increment has not changed since that cycle. A slew of the increment
+       during a lag of more than 2,048 cycles can therefore place a release
+       time wrongly. An assertion bounds the lag at 2^24 cycles.
    * - Commands not built
      - CMD_REMOVE_FLOW, CMD_MOVE_FLOW, CMD_SET_FLOW_WEIGHT, CMD_SET_FLOW_RATE,
        CMD_SET_TENANT_WEIGHT, CMD_SET_TENANT_RATE and CMD_FLUSH_TENANT run
@@ -74,15 +62,14 @@ runs in make test and is reported there without failing the run.
        configure tenant that changes a configured tenant's class stops the
        simulation on an assertion, because the class rebase is not built.
        The withdrawal, move and flush cases of the design review (R12, R15,
-       R16, R19, R27) are therefore not exercised.
+       R16, R19, R27) are therefore not exercised, and test-top-equal-ranks-cmd
+       fails on its reweight and move while its built part,
+       test-top-equal-ranks, passes.
    * - test-top-cmd-states, test-top-withdraw, test-top-move, test-top-flush
      - Fail at their first remove, move or flush, which completes with
        CMD_ERR_OPCODE where the specification gives CMD_OK (commands not
        built). Their later parts, written from the specification, are not
        yet checked against the design.
-   * - test-top-cmd-pacing
-     - Fails. Adding a paced flow stops the simulation on the scheduler
-       checker's assertion, because pacing needs the release list.
    * - test-top-errors, test-top-starvation
      - Fail on the starvation alarm. The alarm of a class made eligible by an
        event rises 45 to 73 cycles late, because the alarm counts from the
