@@ -61,8 +61,31 @@ module nmt_sched_chk
     input tenant_id_t    refill_rsp_tenant,
     input tenant_id_t    tenant,
     input logic          lookup_rsp_valid,
-    input logic          rekey_rsp_valid
+    input logic          rekey_rsp_valid,
+
+    // Refills in flight
+    input logic            refill_post,
+    input tenant_id_t      refill_post_tenant,
+    input logic            refill_room,
+    input logic            refill_valid      [REFILL_DEPTH],
+    input refill_request_t refill_entry      [REFILL_DEPTH],
+    input logic            result_done,
+    input tenant_id_t      record_tenant,
+    input tenant_id_t      result_tenant,
+    input logic            decision_wait,
+    input logic            refill_port_wait
 );
+
+  function automatic logic in_flight(input tenant_id_t probe);
+    logic found;
+    found = 1'b0;
+    for (int unsigned index = 0; index < REFILL_DEPTH; index++) begin
+      if (refill_valid[index] && (refill_entry[index].tenant == probe)) begin
+        found = 1'b1;
+      end
+    end
+    return found;
+  endfunction
 
   // --------------------------------------------------------------------------
   // Logical order
@@ -103,6 +126,30 @@ module nmt_sched_chk
   assert property (@(posedge clk) disable iff (!rst_n) flows_rsp_valid && flows_rsp_op == OL_PUSH |->
       flows_rsp_status == OLS_OK)
   else $error("flow list refused a push (status %0d)", flows_rsp_status);
+
+  // --------------------------------------------------------------------------
+  // Refills beside the sequencer
+  // --------------------------------------------------------------------------
+  a_refill_room :
+  assert property (@(posedge clk) disable iff (!rst_n) refill_post |-> refill_room)
+  else $error("refill started with no free entry");
+
+  a_refill_per_tenant :
+  assert property (@(posedge clk) disable iff (!rst_n) refill_post |-> !in_flight(
+      refill_post_tenant
+  ))
+  else $error("second refill of tenant %0d in flight", refill_post_tenant);
+
+  a_decision_tenant_settled :
+  assert property (@(posedge clk) disable iff (!rst_n) class_result |-> !in_flight(
+      tenant_id_t'(tenants_rsp_id)
+  ))
+  else $error("class decision chose tenant %0d while its refill is in flight", tenants_rsp_id);
+
+  a_result_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) result_done |->
+      record_tenant == tenant && result_tenant == tenant)
+  else $error("refill result of tenant %0d written to tenant %0d", tenant, record_tenant);
 
   // --------------------------------------------------------------------------
   // Queues and unit handshakes
@@ -185,6 +232,35 @@ module nmt_sched_chk
   c_decision_held :
   cover property (@(posedge clk) disable iff (!rst_n) idle && !caught_up);
 
+  c_decision_refill_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) decision_wait);
+
+  c_refill_port_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) refill_port_wait);
+
+  // --------------------------------------------------------------------------
+  // Refill wait counts
+  // --------------------------------------------------------------------------
+  longint unsigned decision_wait_cycles;
+  longint unsigned refill_port_wait_cycles;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      decision_wait_cycles    <= 0;
+      refill_port_wait_cycles <= 0;
+    end else begin
+      decision_wait_cycles    <= decision_wait_cycles + longint'(decision_wait);
+      refill_port_wait_cycles <= refill_port_wait_cycles + longint'(refill_port_wait);
+    end
+  end
+
+  final
+    $display(
+        "SCHED: %0d cycles of decisions held by refills, %0d cycles of refill requests waiting for a port",
+        decision_wait_cycles,
+        refill_port_wait_cycles
+    );
+
 endmodule
 
 `ifndef SYNTHESIS
@@ -236,8 +312,18 @@ bind nmt_sched nmt_sched_chk u_sched_chk (
     .ft_cmd_init_done    (ft_cmd.init_done),
     .refill_rsp_valid    (ft_sched.refill_rsp_valid),
     .refill_rsp_tenant   (ft_sched.refill_rsp_tenant),
-    .tenant              (tenant_q),
+    .tenant              (refill_tenant),
     .lookup_rsp_valid    (ft_evt.lookup_rsp_valid),
-    .rekey_rsp_valid     (ft_evt.rekey_rsp_valid)
+    .rekey_rsp_valid     (ft_evt.rekey_rsp_valid),
+    .refill_post         (refill_post),
+    .refill_post_tenant  (refill_request.tenant),
+    .refill_room         (refill_room),
+    .refill_valid        (u_refill.valid_q),
+    .refill_entry        (u_refill.entry_q),
+    .result_done         (result_done),
+    .record_tenant       (tenant_q),
+    .result_tenant       (result_q.tenant),
+    .decision_wait       (decision_wait),
+    .refill_port_wait    (refill_port_wait)
 );
 `endif

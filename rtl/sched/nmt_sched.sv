@@ -49,7 +49,6 @@ module nmt_sched
   localparam int unsigned LEVEL_W = $clog2(OUTCOME_DEPTH + 1);
   localparam int unsigned CLASS_COUNT_W = TENANT_ID_W + 1;
   localparam int unsigned PACE_SHIFT_W = RELEASE_FRAC_W - TIME_FRAC_W;
-  localparam int unsigned SHORT_FRAME_SHIFT = 6;
 
   typedef logic [TENANT_ADDR_W-1:0] tenant_addr_t;
   typedef logic [CLASS_COUNT_W-1:0] class_count_t;
@@ -80,13 +79,7 @@ module nmt_sched
     SQ_DC_GRANT,
     SQ_DC_CHARGE,
     SQ_RF_READ,
-    SQ_RF_VTIME,
-    SQ_RF_DEQ,
-    SQ_RF_RESULT,
-    SQ_RF_RETURN,
-    SQ_RF_FLOW,
     SQ_RF_RECORD,
-    SQ_RF_HEAD,
     SQ_WRITE_BACK
   } seq_state_e;
 
@@ -280,11 +273,123 @@ module nmt_sched
   assign tenants_quiet = tenants_flight_q == '0;
 
   // --------------------------------------------------------------------------
+  // Refills in flight
+  // --------------------------------------------------------------------------
+  // A refill runs beside later jobs. A job on a tenant whose refill is in
+  // flight waits for the refill's record change, and nothing visible at or
+  // after a refill's outcome cycle is applied before that outcome is queued.
+  localparam int unsigned PROBE_COMMAND = 0;
+  localparam int unsigned PROBE_OUTCOME = 1;
+  localparam int unsigned PROBE_EVENT = 2;
+  localparam int unsigned PROBES = 3;
+
+  logic            refill_post;
+  refill_request_t refill_request;
+  logic            refill_room;
+  tenant_id_t      probe_tenant       [PROBES];
+  logic            probe_busy         [PROBES];
+  logic            refill_late;
+  cycle_t          refill_late_due;
+  logic            result_valid;
+  refill_result_t  result;
+  logic            result_done;
+  refill_result_t  result_q;
+  logic            result_job_q;
+  logic            event_held_q;
+  tenant_id_t      held_tenant_q;
+  logic            refill_vt_valid;
+  logic            refill_vt_ready;
+  vtime_op_e       refill_vt_op;
+  tenant_id_t      refill_vt_parent;
+  len_t            refill_vt_len;
+  sigma_t          refill_vt_sigma;
+  key_t            refill_vt_key;
+  logic            refill_vt_wait;
+  logic            refill_list_valid;
+  logic            refill_list_ready;
+  olist_op_e       refill_list_op;
+  tenant_id_t      refill_list_parent;
+  olist_entry_t    refill_list_entry;
+  key_t            refill_list_key;
+  logic            refill_rd_valid;
+  logic            refill_rd_ready;
+  flow_id_t        refill_rd_flow;
+  logic            refill_wr_valid;
+  logic            refill_wr_ready;
+  flow_id_t        refill_wr_flow;
+  flow_status_t    refill_wr_status;
+  logic            refill_deferral;
+  tenant_id_t      refill_tenant;
+  logic            refill_port_wait;
+  logic            seq_vt_valid;
+  logic            seq_list_valid;
+  logic            seq_tags_valid;
+
+  assign probe_tenant[PROBE_COMMAND] = command_head.tenant;
+  assign probe_tenant[PROBE_OUTCOME] = outcome_head.tenant;
+  assign probe_tenant[PROBE_EVENT]   = (state_q == SQ_EV_TENANT) ? tenant_q : held_tenant_q;
+
+  nmt_sched_refill #(
+      .DEPTH (REFILL_DEPTH),
+      .PROBES(PROBES)
+  ) u_refill (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .now                (now_q),
+      .post_valid         (refill_post),
+      .post               (refill_request),
+      .post_room          (refill_room),
+      .probe_tenant       (probe_tenant),
+      .probe_busy         (probe_busy),
+      .late               (refill_late),
+      .late_due           (refill_late_due),
+      .result_valid       (result_valid),
+      .result             (result),
+      .result_done        (result_done),
+      .vt_req_valid       (refill_vt_valid),
+      .vt_req_ready       (refill_vt_ready),
+      .vt_req_op          (refill_vt_op),
+      .vt_req_parent      (refill_vt_parent),
+      .vt_req_len         (refill_vt_len),
+      .vt_req_sigma       (refill_vt_sigma),
+      .vt_req_key         (refill_vt_key),
+      .vt_req_wait        (refill_vt_wait),
+      .vt_rsp_valid       (vt.rsp_valid && (vt.rsp_ctx == CTX_W'(CTX_REFILL))),
+      .vt_rsp_start_key   (vt.rsp_start_key),
+      .list_req_valid     (refill_list_valid),
+      .list_req_ready     (refill_list_ready),
+      .list_req_op        (refill_list_op),
+      .list_req_parent    (refill_list_parent),
+      .list_req_entry     (refill_list_entry),
+      .list_req_key       (refill_list_key),
+      .list_rsp_valid     (flows.rsp_valid && (flows.rsp_op == OL_DEQ)),
+      .list_rsp_status    (flows.rsp_status),
+      .list_rsp_entry     (flows.rsp_entry),
+      .list_rsp_key       (flows.rsp_key),
+      .flow_rd_valid      (refill_rd_valid),
+      .flow_rd_ready      (refill_rd_ready),
+      .flow_rd_flow       (refill_rd_flow),
+      .flow_rsp_valid     (ft_sched.refill_rsp_valid),
+      .flow_rsp_status    (ft_sched.refill_rsp_status),
+      .flow_rsp_len       (ft_sched.refill_rsp_len),
+      .flow_rsp_finish    (ft_evt.rekey_rsp_tags.finish),
+      .flow_rsp_inv_weight(ft_evt.rekey_rsp_tags.inv_weight),
+      .flow_wr_valid      (refill_wr_valid),
+      .flow_wr_ready      (refill_wr_ready),
+      .flow_wr_flow       (refill_wr_flow),
+      .flow_wr_status     (refill_wr_status),
+      .deferral_taken     (refill_deferral),
+      .tenant             (refill_tenant),
+      .port_wait          (refill_port_wait)
+  );
+
+  // --------------------------------------------------------------------------
   // Job choice
   // --------------------------------------------------------------------------
   // Inputs are applied in visibility order and, within one cycle, command,
   // refill outcomes, event, decision. A decision is issued only when nothing
-  // visible at or before its cycle is still waiting.
+  // visible at or before its cycle is still waiting. Refill results are
+  // written first, because later jobs on their tenants wait for them.
   logic command_due;
   logic event_due;
   logic outcome_due;
@@ -293,32 +398,89 @@ module nmt_sched
   logic command_before_event;
   logic command_first;
   logic outcome_first;
+  logic pick_command;
+  logic pick_outcome;
+  logic pick_event;
+  logic command_blocked;
+  logic outcome_blocked;
+  logic event_blocked;
+  logic job_open;
+  logic take_result;
+  logic take_resume;
   logic take_command;
   logic take_outcome;
   logic take_event;
   logic take_decision;
+  logic interlock_wait;
+  logic decision_wait;
   logic idle;
+
+  // Class key lag
+  // A decision reads the class virtual time D_V charges back, which is exact
+  // only once the previous decision's class charge has landed in the tag
+  // unit, so a decision waits out the charge latency.
+  localparam int unsigned CHARGE_WAIT_W = $clog2(VT_LATENCY + 1);
+
+  logic [CHARGE_WAIT_W-1:0] charge_wait_q;
+  logic                     class_charge;
+
+  assign class_charge = seq_vt_valid && (state_q == SQ_DC_GRANT);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      charge_wait_q <= '0;
+    end else if (class_charge) begin
+      charge_wait_q <= CHARGE_WAIT_W'(VT_LATENCY);
+    end else if (charge_wait_q != '0) begin
+      charge_wait_q <= charge_wait_q - CHARGE_WAIT_W'(1);
+    end
+  end
 
   assign idle = (state_q == SQ_IDLE) && init_done;
   assign event_due = evq.event_valid && cycle_le(evq.event_head.due, now_q);
   assign outcome_due = outcome_valid && cycle_le(outcome_head.due, now_q);
   assign command_due = command_valid && cycle_le(command_head.due, now_q);
-  assign caught_up = !event_due && !outcome_due && !command_due;
+  assign caught_up = !event_due && !outcome_due && !command_due && !event_held_q;
 
   assign command_before_outcome = !outcome_due || cycle_le(command_head.due, outcome_head.due);
   assign command_before_event = !event_due || cycle_le(command_head.due, evq.event_head.due);
   assign command_first = command_before_outcome && command_before_event;
   assign outcome_first = !event_due || cycle_le(outcome_head.due, evq.event_head.due);
 
-  assign take_command = idle && command_due && command_first;
-  assign take_outcome = idle && !take_command && outcome_due && outcome_first;
-  assign take_event = idle && !take_command && event_due && !take_outcome;
-  assign take_decision = idle && caught_up && root.take_valid && tenants_quiet &&
-      evq.grant_room && (outcome_level < LEVEL_W'(OUTCOME_DEPTH - 1));
+  assign pick_command = command_due && command_first;
+  assign pick_outcome = !pick_command && outcome_due && outcome_first;
+  assign pick_event = !pick_command && !pick_outcome && event_due;
+
+  assign command_blocked = probe_busy[PROBE_COMMAND] || (refill_late && cycle_le(
+      refill_late_due, command_head.due
+  ));
+  assign outcome_blocked = probe_busy[PROBE_OUTCOME];
+  assign event_blocked = refill_late && cycle_le(refill_late_due, evq.event_head.due);
+
+  // Every job starts at most one refill, so one free entry at its start is
+  // enough.
+  assign take_result = idle && result_valid;
+  assign job_open = idle && !result_valid && refill_room;
+  assign take_resume = job_open && event_held_q && !probe_busy[PROBE_EVENT];
+  assign take_command = job_open && !event_held_q && pick_command && !command_blocked;
+  assign take_outcome = job_open && !event_held_q && pick_outcome && !outcome_blocked;
+  assign take_event = job_open && !event_held_q && pick_event && !event_blocked;
+  assign take_decision = job_open && caught_up && !refill_late && (charge_wait_q == '0) &&
+      root.take_valid &&
+      tenants_quiet && evq.grant_room &&
+      (outcome_level < LEVEL_W'(OUTCOME_DEPTH - 1 - REFILL_DEPTH));
 
   assign command_pop = take_command;
   assign evq.event_pop = take_event;
   assign outcome_pop = take_outcome;
+
+  // Cycles in which the sequencer could start a job but a refill holds it
+  assign interlock_wait = idle && !take_result && !take_resume && !take_command &&
+      !take_outcome && !take_event && !take_decision &&
+      (event_held_q || !refill_room || (pick_command && command_blocked) ||
+       (pick_outcome && outcome_blocked) || (pick_event && event_blocked) ||
+       (caught_up && refill_late));
+  assign decision_wait = interlock_wait && root.take_valid && evq.grant_room;
 
   // --------------------------------------------------------------------------
   // Job registers
@@ -330,12 +492,10 @@ module nmt_sched
   flow_status_t               status_q;
   flow_tags_t                 tags_q;
   logic                       refill_after_q;
-  logic                       refill_decision_q;
   class_id_t                  class_q;
   sigma_t                     class_sigma_q;
   key_t                       class_clamp_q;
   key_t                       vtime_key_q;
-  olist_entry_t               found_q;
   cmd_op_e                    cmd_op_q;
   class_id_t                  cmd_class_q;
   inv_weight_t                cmd_inv_weight_q;
@@ -345,7 +505,7 @@ module nmt_sched
   logic         [BURST_W-1:0] cmd_burst_q;
   inv_rate_t                  cmd_pace_q;
   logic                       request_done_q;
-  class_count_t               class_count_q     [CLASSES];
+  class_count_t               class_count_q    [CLASSES];
 
   // --------------------------------------------------------------------------
   // Event classification
@@ -381,48 +541,16 @@ module nmt_sched
   end
 
   // --------------------------------------------------------------------------
-  // Deferral test
-  // --------------------------------------------------------------------------
-  // The granted flow h could be the next head when nothing is listed, when it
-  // alone would be eligible, or when its shortest next frame would win.
-  logic deferral;
-  key_t head_finish_key;
-  key_t head_short_key;
-  tag_t head_short_finish;
-
-  assign head_finish_key = tag_key(record_q.head_finish);
-  assign head_short_finish = record_q.head_finish +
-      (tag_t'(record_q.head_inv_weight) << SHORT_FRAME_SHIFT);
-  assign head_short_key = tag_key(head_short_finish);
-
-  always_comb begin
-    deferral = 1'b0;
-    if (flows.rsp_status != OLS_OK) begin
-      deferral = 1'b1;
-    end else if (key_lt(vtime_key_q, flows.rsp_key) && key_lt(head_finish_key, flows.rsp_key)) begin
-      deferral = 1'b1;
-    end else if (key_le(
-            head_finish_key, flows.rsp_key
-        ) && key_lt(
-            head_short_key, flows.rsp_entry.rank
-        )) begin
-      deferral = 1'b1;
-    end
-  end
-
-  // --------------------------------------------------------------------------
   // Requests
   // --------------------------------------------------------------------------
   logic phase_0;
   logic phase_1;
   logic vtime_waited;
-  logic flows_done;
   logic tenants_done;
 
   assign phase_0      = ft_evt.phase == PHASE_0;
   assign phase_1      = ft_cmd.phase == PHASE_1;
   assign vtime_waited = vt.rsp_valid && (vt.rsp_ctx == CTX_WAIT);
-  assign flows_done   = flows.rsp_valid && (flows.rsp_op == OL_DEQ);
   assign tenants_done = tenants.rsp_valid && (tenants.rsp_op == OL_DEQ);
 
   always_comb begin
@@ -687,51 +815,55 @@ module nmt_sched
       end
 
       SQ_DC_CHARGE: begin
-        vt.req_valid = 1'b1;
-        vt.req_op    = VT_CHARGE;
-        vt.req_len   = record_q.head_len;
-        vt.req_sigma = record_q.sigma;
         sh.req_valid = 1'b1;
         sh.req_op    = SH_FILL;
       end
 
-      SQ_RF_READ: vt.req_valid = 1'b1;
-
-      SQ_RF_DEQ: begin
-        flows.dec_valid = !request_done_q;
-        flows.dec_op    = OL_DEQ;
-      end
-
-      SQ_RF_RESULT: begin
-        if (flows_done && (flows.rsp_status == OLS_OK) && !(refill_decision_q && deferral)) begin
-          vt.req_valid = 1'b1;
-          vt.req_op    = VT_CLAMP;
-          vt.req_key   = flows.rsp_key;
-          vt.req_ctx   = CTX_W'(CTX_NONE);
-        end
-      end
-
-      SQ_RF_RETURN: begin
-        flows.dec_valid = 1'b1;
-        flows.dec_op    = OL_PUSH;
-        flows.dec_entry = found_q;
-      end
-
-      SQ_RF_FLOW: begin
-        ft_sched.refill_rd_valid = phase_0;
-        ft_sched.refill_rd_flow  = flow_id_t'(found_q.id);
-        ft_evt.rekey_rd_valid    = phase_0;
-        ft_evt.rekey_rd_flow     = flow_id_t'(found_q.id);
-      end
-
-      SQ_RF_HEAD: begin
-        ft_sched.refill_wr_valid        = phase_0;
-        ft_sched.refill_wr_flow         = flow_id_t'(found_q.id);
-        ft_sched.refill_wr_status.state = FS_HEAD;
-      end
+      SQ_RF_READ: table_rd_en = 1'b1;
 
       default: ;
     endcase
+
+    // Refill requests on ports that the sequencer leaves free
+    seq_vt_valid = vt.req_valid;
+    if (!seq_vt_valid && refill_vt_valid) begin
+      vt.req_valid      = 1'b1;
+      vt.req_op         = refill_vt_op;
+      vt.req_level      = VT_TENANT;
+      vt.req_parent     = refill_vt_parent;
+      vt.req_len        = refill_vt_len;
+      vt.req_sigma      = refill_vt_sigma;
+      vt.req_key        = refill_vt_key;
+      vt.req_parent_new = refill_vt_parent;
+      vt.req_ctx        = refill_vt_wait ? CTX_W'(CTX_REFILL) : CTX_W'(CTX_NONE);
+    end
+    refill_vt_ready = !seq_vt_valid && vt.req_ready && init_done;
+
+    seq_list_valid  = flows.dec_valid;
+    if (!seq_list_valid && refill_list_valid) begin
+      flows.dec_valid  = 1'b1;
+      flows.dec_op     = refill_list_op;
+      flows.dec_parent = refill_list_parent;
+      flows.dec_entry  = refill_list_entry;
+      flows.dec_key    = refill_list_key;
+    end
+    refill_list_ready = !seq_list_valid && flows.dec_ready && init_done;
+
+    seq_tags_valid    = ft_evt.rekey_rd_valid;
+    refill_rd_ready   = phase_0 && !seq_tags_valid && init_done;
+    if (refill_rd_valid && refill_rd_ready) begin
+      ft_sched.refill_rd_valid = 1'b1;
+      ft_sched.refill_rd_flow  = refill_rd_flow;
+      ft_evt.rekey_rd_valid    = 1'b1;
+      ft_evt.rekey_rd_flow     = refill_rd_flow;
+    end
+
+    refill_wr_ready = phase_0 && init_done;
+    if (refill_wr_valid && refill_wr_ready) begin
+      ft_sched.refill_wr_valid  = 1'b1;
+      ft_sched.refill_wr_flow   = refill_wr_flow;
+      ft_sched.refill_wr_status = refill_wr_status;
+    end
 
     // The sequencer state is not reset before the first reset edge, so no
     // request leaves until the walk has ended.
@@ -757,18 +889,33 @@ module nmt_sched
   end
 
   assign outcome_in.tenant = tenant_q;
-  assign outcome_in.due    = job_time_q + cycle_t'(N_REF);
+  assign outcome_in.due = result_q.start + cycle_t'(N_REF);
+
+  // Refill results and the refills that jobs start
+  assign outcome_push = init_done && (state_q == SQ_WRITE_BACK) && result_job_q &&
+      !result_q.deferred;
+  assign result_done = init_done && (state_q == SQ_WRITE_BACK) && result_job_q;
 
   always_comb begin
-    outcome_push = 1'b0;
-    if (state_q == SQ_RF_RESULT && flows_done && flows.rsp_status != OLS_OK && !refill_decision_q) begin
-      outcome_push = 1'b1;
-    end
-    if (state_q == SQ_RF_HEAD && phase_0) begin
-      outcome_push = 1'b1;
-    end
+    refill_post                    = 1'b0;
+    refill_request                 = '0;
+    refill_request.tenant          = tenant_q;
+    refill_request.start           = job_time_q;
+    refill_request.decision        = state_q == SQ_DC_CHARGE;
+    refill_request.head_flow       = record_q.head_flow;
+    refill_request.head_len        = record_q.head_len;
+    refill_request.head_finish     = record_q.head_finish;
+    refill_request.head_inv_weight = record_q.head_inv_weight;
+    refill_request.sigma           = record_q.sigma;
+    unique case (state_q)
+      SQ_DC_CHARGE: refill_post = 1'b1;
+      SQ_EV_IDLE:   refill_post = phase_0 && refill_after_q;
+      SQ_EV_PUSH:   refill_post = flows.dec_ready && refill_after_q;
+      SQ_OC_CHOOSE: refill_post = !table_rd_data.head_valid && (table_rd_data.flow_count != '0);
+      default:      ;
+    endcase
     if (!init_done) begin
-      outcome_push = 1'b0;
+      refill_post = 1'b0;
     end
   end
 
@@ -779,6 +926,8 @@ module nmt_sched
     if (!rst_n) begin
       state_q        <= SQ_IDLE;
       request_done_q <= 1'b0;
+      result_job_q   <= 1'b0;
+      event_held_q   <= 1'b0;
       for (int unsigned index = 0; index < CLASSES; index++) begin
         class_count_q[index] <= '0;
       end
@@ -786,7 +935,15 @@ module nmt_sched
       unique case (state_q)
         SQ_IDLE: begin
           request_done_q <= 1'b0;
-          if (take_command) begin
+          result_job_q   <= take_result;
+          if (take_resume) begin
+            event_held_q <= 1'b0;
+          end
+          if (take_result) begin
+            state_q <= SQ_RF_READ;
+          end else if (take_resume) begin
+            state_q <= SQ_EV_LOOKUP;
+          end else if (take_command) begin
             state_q <= SQ_CMD_READ;
           end else if (take_outcome) begin
             state_q <= SQ_OC_TENANT;
@@ -801,7 +958,7 @@ module nmt_sched
         SQ_CMD_READ: state_q <= SQ_CMD_VTIME;
 
         SQ_CMD_VTIME: begin
-          if (vt.req_valid && vt.req_ready) begin
+          if (seq_vt_valid && vt.req_ready) begin
             request_done_q <= 1'b1;
           end
           if (vtime_waited) begin
@@ -837,10 +994,20 @@ module nmt_sched
           end
         end
 
-        SQ_EV_TENANT: state_q <= SQ_EV_CLASSIFY;
+        // A tenant with a refill in flight holds its events, and the
+        // sequencer writes refill results meanwhile.
+        SQ_EV_TENANT: begin
+          if (probe_busy[PROBE_EVENT]) begin
+            event_held_q  <= 1'b1;
+            held_tenant_q <= tenant_q;
+            state_q       <= SQ_IDLE;
+          end else begin
+            state_q <= SQ_EV_CLASSIFY;
+          end
+        end
 
         SQ_EV_CLASSIFY: begin
-          if (vt.req_valid) begin
+          if (seq_vt_valid) begin
             state_q <= SQ_EV_TAG;
           end else if (status_q.added && (event_backlog == BACKLOG_EMPTY) && !event_unexpected &&
                        !(event_empty && !event_post_grant)) begin
@@ -864,13 +1031,13 @@ module nmt_sched
 
         SQ_EV_IDLE: begin
           if (phase_0) begin
-            state_q <= refill_after_q ? SQ_RF_READ : SQ_IDLE;
+            state_q <= SQ_IDLE;
           end
         end
 
         SQ_EV_PUSH: begin
           if (flows.dec_ready) begin
-            state_q <= refill_after_q ? SQ_RF_READ : SQ_WRITE_BACK;
+            state_q <= SQ_WRITE_BACK;
           end
         end
 
@@ -895,7 +1062,7 @@ module nmt_sched
           if (table_rd_data.head_valid) begin
             state_q <= SQ_ACT_TAG;
           end else if (table_rd_data.flow_count != '0) begin
-            state_q <= SQ_RF_READ;
+            state_q <= SQ_IDLE;
           end else begin
             state_q <= SQ_WRITE_BACK;
           end
@@ -917,60 +1084,12 @@ module nmt_sched
           end
         end
 
-        SQ_DC_CHARGE: state_q <= SQ_RF_VTIME;
+        SQ_DC_CHARGE: state_q <= SQ_IDLE;
 
-        // Refill
-        SQ_RF_READ: state_q <= SQ_RF_VTIME;
+        // Refill result
+        SQ_RF_READ: state_q <= SQ_RF_RECORD;
 
-        SQ_RF_VTIME: begin
-          if (vtime_waited) begin
-            state_q <= SQ_RF_DEQ;
-          end
-        end
-
-        SQ_RF_DEQ: begin
-          if (flows.dec_valid && flows.dec_ready) begin
-            request_done_q <= 1'b1;
-            state_q        <= SQ_RF_RESULT;
-          end
-        end
-
-        SQ_RF_RESULT: begin
-          request_done_q <= 1'b0;
-          if (flows_done) begin
-            if (refill_decision_q && deferral) begin
-              state_q <= (flows.rsp_status == OLS_OK) ? SQ_RF_RETURN : SQ_WRITE_BACK;
-            end else if (flows.rsp_status == OLS_OK) begin
-              state_q <= SQ_RF_FLOW;
-            end else begin
-              state_q <= SQ_WRITE_BACK;
-            end
-          end
-        end
-
-        SQ_RF_RETURN: begin
-          if (flows.dec_ready) begin
-            state_q <= SQ_WRITE_BACK;
-          end
-        end
-
-        SQ_RF_FLOW: begin
-          if (phase_0) begin
-            state_q <= SQ_RF_RECORD;
-          end
-        end
-
-        SQ_RF_RECORD: begin
-          if (ft_sched.refill_rsp_valid) begin
-            state_q <= SQ_RF_HEAD;
-          end
-        end
-
-        SQ_RF_HEAD: begin
-          if (phase_0) begin
-            state_q <= SQ_WRITE_BACK;
-          end
-        end
+        SQ_RF_RECORD: state_q <= SQ_WRITE_BACK;
 
         SQ_WRITE_BACK: state_q <= SQ_IDLE;
 
@@ -998,9 +1117,12 @@ module nmt_sched
       cmd_pace_q       <= command_head.pace_inv_rate;
     end
     if (take_outcome) begin
-      job_time_q        <= outcome_head.due;
-      tenant_q          <= outcome_head.tenant;
-      refill_decision_q <= 1'b0;
+      job_time_q <= outcome_head.due;
+      tenant_q   <= outcome_head.tenant;
+    end
+    if (take_result) begin
+      tenant_q <= result.tenant;
+      result_q <= result;
     end
     if (take_event) begin
       job_time_q     <= evq.event_head.due;
@@ -1048,7 +1170,6 @@ module nmt_sched
         record_q <= table_rd_data;
         refill_after_q <= event_post_grant && (table_rd_data.phase == TENANT_DEFERRED) &&
             (table_rd_data.deferred_flow == flow_q);
-        refill_decision_q <= 1'b0;
       end
 
       SQ_EV_TAG: begin
@@ -1103,48 +1224,26 @@ module nmt_sched
           tenant_q      <= tenant_id_t'(tenants.rsp_entry.id);
           class_clamp_q <= tenants.rsp_key;
         end
-        refill_decision_q <= 1'b1;
       end
 
       SQ_DC_TENANT: record_q <= table_rd_data;
 
-      SQ_RF_VTIME: begin
-        if (vtime_waited) begin
-          vtime_key_q <= vt.rsp_start_key;
-        end
-      end
-
-      SQ_RF_RESULT: begin
-        if (flows_done) begin
-          found_q             <= flows.rsp_entry;
-          record_q.head_valid <= 1'b0;
-          if (refill_decision_q && deferral) begin
-            record_q.phase         <= TENANT_DEFERRED;
-            record_q.deferred_flow <= record_q.head_flow;
-          end else begin
-            record_q.phase <= TENANT_REFILLING;
-            if (flows.rsp_status == OLS_OK) begin
-              record_q.flow_count <= record_q.flow_count - flow_count_t'(1);
-            end
-          end
-        end
-      end
-
       SQ_RF_RECORD: begin
-        if (ft_sched.refill_rsp_valid) begin
-          status_q          <= ft_sched.refill_rsp_status;
-          tags_q            <= ft_evt.rekey_rsp_tags;
-          record_q.head_len <= ft_sched.refill_rsp_len;
+        record_q            <= table_rd_data;
+        record_q.head_valid <= result_q.head_valid;
+        if (result_q.deferred) begin
+          record_q.phase         <= TENANT_DEFERRED;
+          record_q.deferred_flow <= result_q.flow;
+        end else begin
+          record_q.phase <= TENANT_REFILLING;
         end
-      end
-
-      SQ_RF_HEAD: begin
-        if (phase_0) begin
-          record_q.head_valid                  <= 1'b1;
-          record_q.head_flow                   <= flow_id_t'(found_q.id);
-          record_q.head_finish                 <= tags_q.finish;
-          record_q.head_inv_weight             <= tags_q.inv_weight;
-          head_len_q[tenant_addr_t'(tenant_q)] <= record_q.head_len;
+        if (result_q.head_valid) begin
+          record_q.head_flow                   <= result_q.flow;
+          record_q.head_len                    <= result_q.len;
+          record_q.head_finish                 <= result_q.finish;
+          record_q.head_inv_weight             <= result_q.inv_weight;
+          record_q.flow_count                  <= table_rd_data.flow_count - flow_count_t'(1);
+          head_len_q[tenant_addr_t'(tenant_q)] <= result_q.len;
         end
       end
 
@@ -1190,7 +1289,7 @@ module nmt_sched
 
   assign configure_same_class = !(state_q == SQ_CMD_VTIME && cmd_op_q == CMD_CFG_TENANT &&
       vtime_waited && record_q.configured && cmd_class_q != record_q.cls);
-  assign deferral_taken = state_q == SQ_RF_RESULT && flows_done && refill_decision_q && deferral;
+  assign deferral_taken = refill_deferral;
   assign class_result = state_q == SQ_DC_RESULT && tenants_done;
   assign event_dropped = init_done && (error_d != '0);
   assign grant = evq.grant_push;

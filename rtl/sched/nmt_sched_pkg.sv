@@ -92,9 +92,40 @@ package nmt_sched_pkg;
   localparam int unsigned CTX_W = 2;
 
   typedef enum logic [CTX_W-1:0] {
-    CTX_NONE = 2'd0,
-    CTX_WAIT = 2'd1
+    CTX_NONE   = 2'd0,
+    CTX_WAIT   = 2'd1,
+    CTX_REFILL = 2'd2
   } sched_ctx_e;
+
+  // --------------------------------------------------------------------------
+  // Refills beside the sequencer
+  // --------------------------------------------------------------------------
+  // A refill started by a decision carries the granted head for the V_t
+  // charge and the deferral test.
+  localparam int unsigned REFILL_DEPTH = 4;
+
+  typedef struct packed {
+    tenant_id_t  tenant;
+    cycle_t      start;
+    logic        decision;
+    flow_id_t    head_flow;
+    len_t        head_len;
+    tag_t        head_finish;
+    inv_weight_t head_inv_weight;
+    sigma_t      sigma;
+  } refill_request_t;
+
+  // Changes to the tenant record, applied by the sequencer
+  typedef struct packed {
+    tenant_id_t     tenant;
+    cycle_t         start;
+    logic           deferred;
+    logic           head_valid;
+    flow_id_t flow;
+    len_t           len;
+    tag_t           finish;
+    inv_weight_t    inv_weight;
+  } refill_result_t;
 
   // List key of a stored tag
   function automatic key_t tag_key(input tag_t tag);

@@ -3,4 +3,5 @@ rtl/if/nmt_evt_if.sv
 rtl/if/nmt_ctl_if.sv
 rtl/sched/nmt_sched_regs.sv
 rtl/sched/nmt_evt.sv
+rtl/sched/nmt_sched_refill.sv
 rtl/sched/nmt_sched.sv

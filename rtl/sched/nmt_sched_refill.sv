@@ -1,0 +1,386 @@
+// ============================================================================
+// nmt_sched_refill.sv : tenant refills beside the sequencer
+// ============================================================================
+module nmt_sched_refill
+  import nmt_pkg::*;
+  import nmt_vtime_pkg::*;
+  import nmt_flowtab_pkg::flow_status_t;
+  import nmt_sched_pkg::*;
+#(
+    parameter int unsigned DEPTH  = REFILL_DEPTH,
+    parameter int unsigned PROBES = 3
+) (
+    input logic   clk,
+    input logic   rst_n,
+    input cycle_t now,
+
+    // Refills started by the sequencer, in logical order
+    input  logic            post_valid,
+    input  refill_request_t post,
+    output logic            post_room,
+
+    // Tenants with a refill in flight
+    input  tenant_id_t probe_tenant[PROBES],
+    output logic       probe_busy  [PROBES],
+
+    // Oldest refill whose outcome is due and not yet queued
+    output logic   late,
+    output cycle_t late_due,
+
+    // Record changes for the sequencer
+    output logic           result_valid,
+    output refill_result_t result,
+    input  logic           result_done,
+
+    // Tag unit
+    output logic       vt_req_valid,
+    input  logic       vt_req_ready,
+    output vtime_op_e  vt_req_op,
+    output tenant_id_t vt_req_parent,
+    output len_t       vt_req_len,
+    output sigma_t     vt_req_sigma,
+    output key_t       vt_req_key,
+    output logic       vt_req_wait,
+    input  logic       vt_rsp_valid,
+    input  key_t       vt_rsp_start_key,
+
+    // Flow list
+    output logic          list_req_valid,
+    input  logic          list_req_ready,
+    output olist_op_e     list_req_op,
+    output tenant_id_t    list_req_parent,
+    output olist_entry_t  list_req_entry,
+    output key_t          list_req_key,
+    input  logic          list_rsp_valid,
+    input  olist_status_e list_rsp_status,
+    input  olist_entry_t  list_rsp_entry,
+    input  key_t          list_rsp_key,
+
+    // Flow table, phase 0
+    output logic         flow_rd_valid,
+    input  logic         flow_rd_ready,
+    output flow_id_t     flow_rd_flow,
+    input  logic         flow_rsp_valid,
+    input  flow_status_t flow_rsp_status,
+    input  len_t         flow_rsp_len,
+    input  tag_t         flow_rsp_finish,
+    input  inv_weight_t  flow_rsp_inv_weight,
+    output logic         flow_wr_valid,
+    input  logic         flow_wr_ready,
+    output flow_id_t     flow_wr_flow,
+    output flow_status_t flow_wr_status,
+
+    // Checker and performance views
+    output logic       deferral_taken,
+    output tenant_id_t tenant,
+    output logic       port_wait
+);
+
+  localparam int unsigned PTR_W = $clog2(DEPTH);
+  localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
+  localparam int unsigned SHORT_FRAME_SHIFT = 6;
+
+  typedef logic [PTR_W-1:0] ptr_t;
+
+  function automatic ptr_t next_ptr(input ptr_t ptr);
+    return (ptr == PTR_W'(DEPTH - 1)) ? '0 : ptr + PTR_W'(1);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Refills in flight
+  // --------------------------------------------------------------------------
+  // Entries are allocated at the tail when the sequencer starts a refill and
+  // freed at the head once the sequencer has written its result. The tag
+  // unit is asked for V_t in entry order, ahead of the list request.
+  refill_request_t               entry_q    [DEPTH];
+  logic                          valid_q    [DEPTH];
+  logic                          key_valid_q[DEPTH];
+  key_t                          key_q      [DEPTH];
+  ptr_t                          tail_q;
+  ptr_t                          head_q;
+  ptr_t                          issue_q;
+  ptr_t                          answer_q;
+  logic            [COUNT_W-1:0] count_q;
+  logic            [COUNT_W-1:0] unissued_q;
+  logic                          issue_take;
+  logic                          free_head;
+
+  assign post_room = count_q < COUNT_W'(DEPTH);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tail_q     <= '0;
+      head_q     <= '0;
+      issue_q    <= '0;
+      answer_q   <= '0;
+      count_q    <= '0;
+      unissued_q <= '0;
+      for (int unsigned index = 0; index < DEPTH; index++) begin
+        valid_q[index]     <= 1'b0;
+        key_valid_q[index] <= 1'b0;
+      end
+    end else begin
+      if (post_valid && post_room) begin
+        valid_q[tail_q]     <= 1'b1;
+        key_valid_q[tail_q] <= 1'b0;
+        tail_q              <= next_ptr(tail_q);
+      end
+
+      if (issue_take) begin
+        issue_q <= next_ptr(issue_q);
+      end
+
+      if (vt_rsp_valid) begin
+        key_valid_q[answer_q] <= 1'b1;
+        answer_q              <= next_ptr(answer_q);
+      end
+
+      if (free_head) begin
+        valid_q[head_q] <= 1'b0;
+        head_q          <= next_ptr(head_q);
+      end
+
+      count_q    <= count_q + COUNT_W'(post_valid && post_room) - COUNT_W'(free_head);
+      unissued_q <= unissued_q + COUNT_W'(post_valid && post_room) - COUNT_W'(issue_take);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (post_valid && post_room) begin
+      entry_q[tail_q] <= post;
+    end
+    if (vt_rsp_valid) begin
+      key_q[answer_q] <= vt_rsp_start_key;
+    end
+  end
+
+  for (genvar probe = 0; probe < PROBES; probe++) begin : g_probe
+    always_comb begin
+      probe_busy[probe] = 1'b0;
+      for (int unsigned index = 0; index < DEPTH; index++) begin
+        if (valid_q[index] && (entry_q[index].tenant == probe_tenant[probe])) begin
+          probe_busy[probe] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign late_due = entry_q[head_q].start + cycle_t'(N_REF);
+  assign late     = valid_q[head_q] && cycle_le(late_due, now);
+
+  // --------------------------------------------------------------------------
+  // Head entry steps
+  // --------------------------------------------------------------------------
+  typedef enum logic [3:0] {
+    RF_IDLE,
+    RF_DEQ,
+    RF_ANSWER,
+    RF_RETURN,
+    RF_CLAMP,
+    RF_READ,
+    RF_RECORD,
+    RF_HEAD,
+    RF_POST
+  } refill_state_e;
+
+  refill_state_e  state_q;
+  key_t           vtime_key;
+  olist_entry_t   found_q;
+  key_t           clamp_key_q;
+  refill_result_t result_q;
+  flow_status_t   status_q;
+  logic           deferral;
+  key_t           head_finish_key;
+  key_t           head_short_key;
+  tag_t           head_short_finish;
+
+  assign vtime_key = key_q[head_q];
+  assign tenant = entry_q[head_q].tenant;
+
+  // Deferral test
+  // The granted flow h could be the next head when nothing is listed, when it
+  // alone would be eligible, or when its shortest next frame would win.
+  assign head_finish_key = tag_key(entry_q[head_q].head_finish);
+  assign head_short_finish = entry_q[head_q].head_finish +
+      (tag_t'(entry_q[head_q].head_inv_weight) << SHORT_FRAME_SHIFT);
+  assign head_short_key = tag_key(head_short_finish);
+
+  always_comb begin
+    deferral = 1'b0;
+    if (list_rsp_status != OLS_OK) begin
+      deferral = 1'b1;
+    end else if (key_lt(vtime_key, list_rsp_key) && key_lt(head_finish_key, list_rsp_key)) begin
+      deferral = 1'b1;
+    end else if (key_le(
+            head_finish_key, list_rsp_key
+        ) && key_lt(
+            head_short_key, list_rsp_entry.rank
+        )) begin
+      deferral = 1'b1;
+    end
+    deferral = deferral && entry_q[head_q].decision;
+  end
+
+  // --------------------------------------------------------------------------
+  // Requests
+  // --------------------------------------------------------------------------
+  logic clamp_request;
+  logic issue_request;
+
+  assign clamp_request = state_q == RF_CLAMP;
+  assign issue_request = (unissued_q != '0) && !clamp_request;
+  assign issue_take    = issue_request && vt_req_ready;
+
+  always_comb begin
+    vt_req_valid  = clamp_request || issue_request;
+    vt_req_op     = VT_CLAMP;
+    vt_req_parent = entry_q[head_q].tenant;
+    vt_req_len    = '0;
+    vt_req_sigma  = '0;
+    vt_req_key    = clamp_key_q;
+    vt_req_wait   = 1'b0;
+    if (issue_request) begin
+      vt_req_op     = entry_q[issue_q].decision ? VT_CHARGE : VT_READ;
+      vt_req_parent = entry_q[issue_q].tenant;
+      vt_req_len    = entry_q[issue_q].head_len;
+      vt_req_sigma  = entry_q[issue_q].sigma;
+      vt_req_key    = '0;
+      vt_req_wait   = 1'b1;
+    end
+  end
+
+  always_comb begin
+    list_req_valid  = 1'b0;
+    list_req_op     = OL_DEQ;
+    list_req_parent = entry_q[head_q].tenant;
+    list_req_entry  = found_q;
+    list_req_key    = vtime_key;
+    if (state_q == RF_DEQ) begin
+      list_req_valid = key_valid_q[head_q];
+    end
+    if (state_q == RF_RETURN) begin
+      list_req_valid = 1'b1;
+      list_req_op    = OL_PUSH;
+    end
+  end
+
+  assign flow_rd_valid = state_q == RF_READ;
+  assign flow_rd_flow  = flow_id_t'(found_q.id);
+  assign flow_wr_valid = state_q == RF_HEAD;
+  assign flow_wr_flow  = flow_id_t'(found_q.id);
+
+  always_comb begin
+    flow_wr_status       = status_q;
+    flow_wr_status.state = FS_HEAD;
+  end
+
+  assign result_valid = state_q == RF_POST;
+  assign result = result_q;
+  assign free_head = (state_q == RF_POST) && result_done;
+
+  assign deferral_taken = (state_q == RF_ANSWER) && list_rsp_valid && deferral;
+
+  assign port_wait = (vt_req_valid && !vt_req_ready) || (list_req_valid && !list_req_ready) ||
+      (flow_rd_valid && !flow_rd_ready);
+
+  // --------------------------------------------------------------------------
+  // Steps
+  // --------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state_q <= RF_IDLE;
+    end else begin
+      unique case (state_q)
+        RF_IDLE: begin
+          if (valid_q[head_q]) begin
+            state_q <= RF_DEQ;
+          end
+        end
+
+        RF_DEQ: begin
+          if (list_req_valid && list_req_ready) begin
+            state_q <= RF_ANSWER;
+          end
+        end
+
+        RF_ANSWER: begin
+          if (list_rsp_valid) begin
+            if (deferral) begin
+              state_q <= (list_rsp_status == OLS_OK) ? RF_RETURN : RF_POST;
+            end else if (list_rsp_status == OLS_OK) begin
+              state_q <= RF_CLAMP;
+            end else begin
+              state_q <= RF_POST;
+            end
+          end
+        end
+
+        RF_RETURN: begin
+          if (list_req_ready) begin
+            state_q <= RF_POST;
+          end
+        end
+
+        RF_CLAMP: begin
+          if (vt_req_ready) begin
+            state_q <= RF_READ;
+          end
+        end
+
+        RF_READ: begin
+          if (flow_rd_ready) begin
+            state_q <= RF_RECORD;
+          end
+        end
+
+        RF_RECORD: begin
+          if (flow_rsp_valid) begin
+            state_q <= RF_HEAD;
+          end
+        end
+
+        RF_HEAD: begin
+          if (flow_wr_ready) begin
+            state_q <= RF_POST;
+          end
+        end
+
+        RF_POST: begin
+          if (result_done) begin
+            state_q <= RF_IDLE;
+          end
+        end
+
+        default: state_q <= RF_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q == RF_IDLE) begin
+      result_q        <= '0;
+      result_q.tenant <= entry_q[head_q].tenant;
+      result_q.start  <= entry_q[head_q].start;
+    end
+
+    if (state_q == RF_ANSWER && list_rsp_valid) begin
+      found_q     <= list_rsp_entry;
+      clamp_key_q <= list_rsp_key;
+      if (deferral) begin
+        result_q.deferred <= 1'b1;
+        result_q.flow     <= entry_q[head_q].head_flow;
+      end else if (list_rsp_status == OLS_OK) begin
+        result_q.head_valid <= 1'b1;
+        result_q.flow       <= flow_id_t'(list_rsp_entry.id);
+      end
+    end
+
+    if (state_q == RF_RECORD && flow_rsp_valid) begin
+      status_q            <= flow_rsp_status;
+      result_q.len        <= flow_rsp_len;
+      result_q.finish     <= flow_rsp_finish;
+      result_q.inv_weight <= flow_rsp_inv_weight;
+    end
+  end
+
+endmodule
