@@ -67,13 +67,17 @@ module nmt_sched_chk
     input logic            refill_post,
     input tenant_id_t      refill_post_tenant,
     input logic            refill_room,
-    input logic            refill_valid      [REFILL_DEPTH],
-    input refill_request_t refill_entry      [REFILL_DEPTH],
+    input logic            refill_valid       [REFILL_DEPTH],
+    input refill_request_t refill_entry       [REFILL_DEPTH],
     input logic            result_done,
     input tenant_id_t      record_tenant,
     input tenant_id_t      result_tenant,
     input logic            decision_wait,
-    input logic            refill_port_wait
+    input logic            refill_port_wait,
+    input logic            refill_key_request,
+    input logic            refill_key_answer,
+    input logic            refill_list_request,
+    input logic            refill_list_answer
 );
 
   function automatic logic in_flight(input tenant_id_t probe);
@@ -145,6 +149,44 @@ module nmt_sched_chk
       tenant_id_t'(tenants_rsp_id)
   ))
   else $error("class decision chose tenant %0d while its refill is in flight", tenants_rsp_id);
+
+  // V_t answers return in entry order, and one list request is outstanding
+  localparam int unsigned OUTSTANDING_W = $clog2(REFILL_DEPTH + 2);
+
+  logic [OUTSTANDING_W-1:0] keys_outstanding;
+  logic [OUTSTANDING_W-1:0] lists_outstanding;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      keys_outstanding  <= '0;
+      lists_outstanding <= '0;
+    end else begin
+      keys_outstanding <= keys_outstanding + OUTSTANDING_W'(refill_key_request) -
+          OUTSTANDING_W'(refill_key_answer);
+      lists_outstanding <= lists_outstanding + OUTSTANDING_W'(refill_list_request) -
+          OUTSTANDING_W'(refill_list_answer);
+    end
+  end
+
+  a_refill_key_answer :
+  assert property (@(posedge clk) disable iff (!rst_n) refill_key_answer |->
+      keys_outstanding != '0 || refill_key_request)
+  else $error("refill V_t answer with no request outstanding");
+
+  a_refill_keys_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) keys_outstanding <=
+      OUTSTANDING_W'(REFILL_DEPTH))
+  else $error("more refill V_t requests outstanding than refills in flight");
+
+  a_refill_list_answer :
+  assert property (@(posedge clk) disable iff (!rst_n) refill_list_answer |->
+      lists_outstanding == OUTSTANDING_W'(1))
+  else $error("flow list answer with no refill request outstanding");
+
+  a_refill_list_single :
+  assert property (@(posedge clk) disable iff (!rst_n) refill_list_request |->
+      lists_outstanding == '0)
+  else $error("second refill list request outstanding");
 
   a_result_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n) result_done |->
@@ -324,6 +366,10 @@ bind nmt_sched nmt_sched_chk u_sched_chk (
     .record_tenant       (tenant_q),
     .result_tenant       (result_q.tenant),
     .decision_wait       (decision_wait),
-    .refill_port_wait    (refill_port_wait)
+    .refill_port_wait    (refill_port_wait),
+    .refill_key_request  (refill_vt_valid && refill_vt_ready && refill_vt_wait),
+    .refill_key_answer   (vt.rsp_valid && (vt.rsp_ctx == CTX_W'(CTX_REFILL))),
+    .refill_list_request (refill_list_valid && refill_list_ready && refill_list_op == OL_DEQ),
+    .refill_list_answer  (flows.rsp_valid && (flows.rsp_op == OL_DEQ))
 );
 `endif

@@ -892,6 +892,8 @@ module nmt_sched
   assign outcome_in.due = result_q.start + cycle_t'(N_REF);
 
   // Refill results and the refills that jobs start
+  // A decision starts its refill as soon as the record of the chosen tenant
+  // is read, so that the V_t charge goes ahead of the grant.
   assign outcome_push = init_done && (state_q == SQ_WRITE_BACK) && result_job_q &&
       !result_q.deferred;
   assign result_done = init_done && (state_q == SQ_WRITE_BACK) && result_job_q;
@@ -901,14 +903,14 @@ module nmt_sched
     refill_request                 = '0;
     refill_request.tenant          = tenant_q;
     refill_request.start           = job_time_q;
-    refill_request.decision        = state_q == SQ_DC_CHARGE;
-    refill_request.head_flow       = record_q.head_flow;
-    refill_request.head_len        = record_q.head_len;
-    refill_request.head_finish     = record_q.head_finish;
-    refill_request.head_inv_weight = record_q.head_inv_weight;
-    refill_request.sigma           = record_q.sigma;
+    refill_request.decision        = state_q == SQ_DC_TENANT;
+    refill_request.head_flow       = table_rd_data.head_flow;
+    refill_request.head_len        = table_rd_data.head_len;
+    refill_request.head_finish     = table_rd_data.head_finish;
+    refill_request.head_inv_weight = table_rd_data.head_inv_weight;
+    refill_request.sigma           = table_rd_data.sigma;
     unique case (state_q)
-      SQ_DC_CHARGE: refill_post = 1'b1;
+      SQ_DC_TENANT: refill_post = 1'b1;
       SQ_EV_IDLE:   refill_post = phase_0 && refill_after_q;
       SQ_EV_PUSH:   refill_post = flows.dec_ready && refill_after_q;
       SQ_OC_CHOOSE: refill_post = !table_rd_data.head_valid && (table_rd_data.flow_count != '0);
