@@ -68,6 +68,8 @@ module nmt_sched_chk
     input tenant_id_t      refill_post_tenant,
     input logic            refill_room,
     input logic            refill_valid       [REFILL_DEPTH],
+    input logic            refill_filled      [REFILL_DEPTH],
+    input logic            refill_fill,
     input refill_request_t refill_entry       [REFILL_DEPTH],
     input logic            result_done,
     input tenant_id_t      record_tenant,
@@ -84,7 +86,7 @@ module nmt_sched_chk
     logic found;
     found = 1'b0;
     for (int unsigned index = 0; index < REFILL_DEPTH; index++) begin
-      if (refill_valid[index] && (refill_entry[index].tenant == probe)) begin
+      if (refill_valid[index] && refill_filled[index] && (refill_entry[index].tenant == probe)) begin
         found = 1'b1;
       end
     end
@@ -135,7 +137,7 @@ module nmt_sched_chk
   // Refills beside the sequencer
   // --------------------------------------------------------------------------
   a_refill_room :
-  assert property (@(posedge clk) disable iff (!rst_n) refill_post |-> refill_room)
+  assert property (@(posedge clk) disable iff (!rst_n) refill_post && !refill_fill |-> refill_room)
   else $error("refill started with no free entry");
 
   a_refill_per_tenant :
@@ -361,6 +363,8 @@ bind nmt_sched nmt_sched_chk u_sched_chk (
     .refill_post_tenant  (refill_request.tenant),
     .refill_room         (refill_room),
     .refill_valid        (u_refill.valid_q),
+    .refill_filled       (u_refill.filled_q),
+    .refill_fill         (state_q == SQ_DC_TENANT),
     .refill_entry        (u_refill.entry_q),
     .result_done         (result_done),
     .record_tenant       (tenant_q),

@@ -283,6 +283,7 @@ module nmt_sched
   localparam int unsigned PROBE_EVENT = 2;
   localparam int unsigned PROBES = 3;
 
+  logic            take_decision;
   logic            refill_post;
   refill_request_t refill_request;
   logic            refill_room;
@@ -336,7 +337,10 @@ module nmt_sched
       .clk                (clk),
       .rst_n              (rst_n),
       .now                (now_q),
+      .reserve_valid      (take_decision),
+      .reserve_start      (now_q),
       .post_valid         (refill_post),
+      .post_fill          (state_q == SQ_DC_TENANT),
       .post               (refill_request),
       .post_room          (refill_room),
       .probe_tenant       (probe_tenant),
@@ -410,7 +414,6 @@ module nmt_sched
   logic take_command;
   logic take_outcome;
   logic take_event;
-  logic take_decision;
   logic interlock_wait;
   logic decision_wait;
   logic idle;
@@ -436,6 +439,68 @@ module nmt_sched
     end
   end
 
+  // Decision in flight
+  // After a decision is issued the sequencer goes on with later jobs while
+  // the class request is answered, except jobs that could touch the chosen
+  // tenant or the class virtual time of the decision: commands, outcomes of
+  // the class, and events for a tenant of the class that is listed or
+  // inactive. The answer is completed as a job of its own.
+  logic       dc_pending_q;
+  class_id_t  class_q;
+  logic       tenants_done;
+  logic       dc_answered_q;
+  tenant_id_t dc_tenant_q;
+  cycle_t     dc_time_q;
+  time_t      dc_now_q;
+  class_id_t  tenant_class_q   [NUM_TENANTS];
+  logic       tenant_away_q    [NUM_TENANTS];
+  logic       take_continue;
+  logic       outcome_in_class;
+  logic       event_in_class;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dc_pending_q  <= 1'b0;
+      dc_answered_q <= 1'b0;
+    end else begin
+      if (take_decision) begin
+        dc_pending_q <= 1'b1;
+      end
+      if (tenants_done) begin
+        dc_answered_q <= 1'b1;
+      end
+      if (take_continue) begin
+        dc_pending_q  <= 1'b0;
+        dc_answered_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take_decision) begin
+      dc_time_q <= now_q;
+      dc_now_q  <= regs.time_now;
+    end
+    if (tenants_done) begin
+      dc_tenant_q <= tenant_id_t'(tenants.rsp_entry.id);
+    end
+  end
+
+  // Class and refill phase of every tenant, written with the tenant table
+  always_ff @(posedge clk) begin
+    if (table_wr_en) begin
+      tenant_class_q[table_wr_addr] <= table_wr_data.cls;
+      tenant_away_q[table_wr_addr]  <= (table_wr_data.phase == TENANT_REFILLING) ||
+          (table_wr_data.phase == TENANT_DEFERRED);
+    end
+  end
+
+  assign outcome_in_class = dc_pending_q &&
+      (tenant_class_q[tenant_addr_t'(outcome_head.tenant)] == class_q);
+  assign event_in_class = dc_pending_q &&
+      (tenant_class_q[tenant_addr_t'(probe_tenant[PROBE_EVENT])] == class_q) &&
+      !tenant_away_q[tenant_addr_t'(probe_tenant[PROBE_EVENT])];
+
   assign idle = (state_q == SQ_IDLE) && init_done;
   assign event_due = evq.event_valid && cycle_le(evq.event_head.due, now_q);
   assign outcome_due = outcome_valid && cycle_le(outcome_head.due, now_q);
@@ -451,21 +516,23 @@ module nmt_sched
   assign pick_outcome = !pick_command && outcome_due && outcome_first;
   assign pick_event = !pick_command && !pick_outcome && event_due;
 
-  assign command_blocked = probe_busy[PROBE_COMMAND] || (refill_late && cycle_le(
+  assign command_blocked = dc_pending_q || probe_busy[PROBE_COMMAND] || (refill_late && cycle_le(
       refill_late_due, command_head.due
   ));
-  assign outcome_blocked = probe_busy[PROBE_OUTCOME];
+  assign outcome_blocked = probe_busy[PROBE_OUTCOME] || outcome_in_class;
   assign event_blocked = refill_late && cycle_le(refill_late_due, evq.event_head.due);
 
   // Every job starts at most one refill, so one free entry at its start is
   // enough.
   assign take_result = idle && result_valid;
-  assign job_open = idle && !result_valid && refill_room;
-  assign take_resume = job_open && event_held_q && !probe_busy[PROBE_EVENT];
+  assign take_continue = idle && !result_valid && dc_answered_q;
+  assign job_open = idle && !result_valid && !dc_answered_q && refill_room;
+  assign take_resume = job_open && event_held_q && !probe_busy[PROBE_EVENT] && !event_in_class;
   assign take_command = job_open && !event_held_q && pick_command && !command_blocked;
   assign take_outcome = job_open && !event_held_q && pick_outcome && !outcome_blocked;
   assign take_event = job_open && !event_held_q && pick_event && !event_blocked;
-  assign take_decision = job_open && caught_up && !refill_late && (charge_wait_q == '0) &&
+  assign take_decision = job_open && !dc_pending_q && caught_up && !refill_late &&
+      (charge_wait_q == '0) &&
       root.take_valid &&
       tenants_quiet && evq.grant_room &&
       (outcome_level < LEVEL_W'(OUTCOME_DEPTH - 1 - REFILL_DEPTH));
@@ -475,7 +542,7 @@ module nmt_sched
   assign outcome_pop = take_outcome;
 
   // Cycles in which the sequencer could start a job but a refill holds it
-  assign interlock_wait = idle && !take_result && !take_resume && !take_command &&
+  assign interlock_wait = idle && !take_result && !take_continue && !take_resume && !take_command &&
       !take_outcome && !take_event && !take_decision &&
       (event_held_q || !refill_room || (pick_command && command_blocked) ||
        (pick_outcome && outcome_blocked) || (pick_event && event_blocked) ||
@@ -492,7 +559,6 @@ module nmt_sched
   flow_status_t               status_q;
   flow_tags_t                 tags_q;
   logic                       refill_after_q;
-  class_id_t                  class_q;
   sigma_t                     class_sigma_q;
   key_t                       class_clamp_q;
   key_t                       vtime_key_q;
@@ -546,7 +612,6 @@ module nmt_sched
   logic phase_0;
   logic phase_1;
   logic vtime_waited;
-  logic tenants_done;
 
   assign phase_0      = ft_evt.phase == PHASE_0;
   assign phase_1      = ft_cmd.phase == PHASE_1;
@@ -670,6 +735,9 @@ module nmt_sched
     evq.grant.len             = record_q.head_len;
     evq.grant.time_ns         = job_now_q[TIME_W-1:TIME_FRAC_W];
 
+    // The root takes the length of a decision in the cycle of its answer
+    root.charge_valid         = tenants_done;
+
     // Decision: class DEQ with the lagged class key
     if (take_decision) begin
       root.dec_valid     = 1'b1;
@@ -789,11 +857,7 @@ module nmt_sched
         end
       end
 
-      SQ_DC_RESULT: begin
-        table_rd_en       = tenants_done;
-        table_rd_addr     = tenant_addr_t'(tenants.rsp_entry.id);
-        root.charge_valid = tenants_done;
-      end
+      SQ_DC_RESULT: table_rd_en = 1'b1;
 
       SQ_DC_GRANT: begin
         ft_sched.grant_valid = phase_0;
@@ -924,6 +988,10 @@ module nmt_sched
   // --------------------------------------------------------------------------
   // Sequencer
   // --------------------------------------------------------------------------
+  logic class_listing;
+
+  assign class_listing = (state_q == SQ_ACT_PUSH) && tenants.dec_ready;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state_q        <= SQ_IDLE;
@@ -943,6 +1011,8 @@ module nmt_sched
           end
           if (take_result) begin
             state_q <= SQ_RF_READ;
+          end else if (take_continue) begin
+            state_q <= SQ_DC_RESULT;
           end else if (take_resume) begin
             state_q <= SQ_EV_LOOKUP;
           end else if (take_command) begin
@@ -951,8 +1021,6 @@ module nmt_sched
             state_q <= SQ_OC_TENANT;
           end else if (take_event) begin
             state_q <= SQ_EV_LOOKUP;
-          end else if (take_decision) begin
-            state_q <= SQ_DC_RESULT;
           end
         end
 
@@ -999,7 +1067,7 @@ module nmt_sched
         // A tenant with a refill in flight holds its events, and the
         // sequencer writes refill results meanwhile.
         SQ_EV_TENANT: begin
-          if (probe_busy[PROBE_EVENT]) begin
+          if (probe_busy[PROBE_EVENT] || event_in_class) begin
             event_held_q  <= 1'b1;
             held_tenant_q <= tenant_q;
             state_q       <= SQ_IDLE;
@@ -1052,8 +1120,7 @@ module nmt_sched
 
         SQ_ACT_PUSH: begin
           if (tenants.dec_ready) begin
-            class_count_q[record_q.cls] <= class_count_q[record_q.cls] + class_count_t'(1);
-            state_q                     <= SQ_WRITE_BACK;
+            state_q <= SQ_WRITE_BACK;
           end
         end
 
@@ -1071,12 +1138,7 @@ module nmt_sched
         end
 
         // Decision
-        SQ_DC_RESULT: begin
-          if (tenants_done) begin
-            class_count_q[class_q] <= class_count_q[class_q] - class_count_t'(1);
-            state_q                <= SQ_DC_TENANT;
-          end
-        end
+        SQ_DC_RESULT: state_q <= SQ_DC_TENANT;
 
         SQ_DC_TENANT: state_q <= SQ_DC_GRANT;
 
@@ -1097,6 +1159,13 @@ module nmt_sched
 
         default: state_q <= SQ_IDLE;
       endcase
+
+      // Listed tenants per class
+      for (int unsigned index = 0; index < CLASSES; index++) begin
+        class_count_q[index] <= class_count_q[index] +
+            class_count_t'(class_listing && (record_q.cls == class_id_t'(index))) -
+            class_count_t'(tenants_done && (class_q == class_id_t'(index)));
+      end
     end
   end
 
@@ -1133,11 +1202,18 @@ module nmt_sched
       flow_q         <= evq.event_head.evt.flow;
       refill_after_q <= 1'b0;
     end
+    if (take_continue) begin
+      job_time_q <= dc_time_q;
+      job_now_q  <= dc_now_q;
+      tenant_q   <= dc_tenant_q;
+    end
     if (take_decision) begin
-      job_time_q    <= now_q;
-      job_now_q     <= regs.time_now;
       class_q       <= root.take_class;
       class_sigma_q <= class_sigma_seen[root.take_class];
+    end
+
+    if (tenants_done) begin
+      class_clamp_q <= tenants.rsp_key;
     end
 
     unique case (state_q)
@@ -1221,13 +1297,6 @@ module nmt_sched
         end
       end
 
-      SQ_DC_RESULT: begin
-        if (tenants_done) begin
-          tenant_q      <= tenant_id_t'(tenants.rsp_entry.id);
-          class_clamp_q <= tenants.rsp_key;
-        end
-      end
-
       SQ_DC_TENANT: record_q <= table_rd_data;
 
       SQ_RF_RECORD: begin
@@ -1292,7 +1361,7 @@ module nmt_sched
   assign configure_same_class = !(state_q == SQ_CMD_VTIME && cmd_op_q == CMD_CFG_TENANT &&
       vtime_waited && record_q.configured && cmd_class_q != record_q.cls);
   assign deferral_taken = refill_deferral;
-  assign class_result = state_q == SQ_DC_RESULT && tenants_done;
+  assign class_result = tenants_done;
   assign event_dropped = init_done && (error_d != '0);
   assign grant = evq.grant_push;
   assign grant_class = class_q;

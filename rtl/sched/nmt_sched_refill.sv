@@ -14,8 +14,12 @@ module nmt_sched_refill
     input logic   rst_n,
     input cycle_t now,
 
-    // Refills started by the sequencer, in logical order
+    // Refills started by the sequencer, in logical order. A decision reserves
+    // its entry in its decision cycle and fills it once its tenant is known.
+    input  logic            reserve_valid,
+    input  cycle_t          reserve_start,
     input  logic            post_valid,
+    input  logic            post_fill,
     input  refill_request_t post,
     output logic            post_room,
 
@@ -94,9 +98,11 @@ module nmt_sched_refill
   // unit is asked for V_t in entry order, ahead of the list request.
   refill_request_t               entry_q    [DEPTH];
   logic                          valid_q    [DEPTH];
+  logic                          filled_q   [DEPTH];
   logic                          key_valid_q[DEPTH];
   key_t                          key_q      [DEPTH];
   ptr_t                          tail_q;
+  ptr_t                          reserved_q;
   ptr_t                          head_q;
   ptr_t                          issue_q;
   ptr_t                          answer_q;
@@ -104,12 +110,17 @@ module nmt_sched_refill
   logic            [COUNT_W-1:0] unissued_q;
   logic                          issue_take;
   logic                          free_head;
+  logic                          allocate;
+  logic                          fill;
 
   assign post_room = count_q < COUNT_W'(DEPTH);
+  assign allocate  = (reserve_valid || (post_valid && !post_fill)) && post_room;
+  assign fill      = post_valid && post_fill;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       tail_q     <= '0;
+      reserved_q <= '0;
       head_q     <= '0;
       issue_q    <= '0;
       answer_q   <= '0;
@@ -117,13 +128,23 @@ module nmt_sched_refill
       unissued_q <= '0;
       for (int unsigned index = 0; index < DEPTH; index++) begin
         valid_q[index]     <= 1'b0;
+        filled_q[index]    <= 1'b0;
         key_valid_q[index] <= 1'b0;
       end
     end else begin
-      if (post_valid && post_room) begin
+      if (allocate) begin
         valid_q[tail_q]     <= 1'b1;
+        filled_q[tail_q]    <= !reserve_valid;
         key_valid_q[tail_q] <= 1'b0;
         tail_q              <= next_ptr(tail_q);
+      end
+
+      if (reserve_valid) begin
+        reserved_q <= tail_q;
+      end
+
+      if (fill) begin
+        filled_q[reserved_q] <= 1'b1;
       end
 
       if (issue_take) begin
@@ -140,14 +161,21 @@ module nmt_sched_refill
         head_q          <= next_ptr(head_q);
       end
 
-      count_q    <= count_q + COUNT_W'(post_valid && post_room) - COUNT_W'(free_head);
-      unissued_q <= unissued_q + COUNT_W'(post_valid && post_room) - COUNT_W'(issue_take);
+      count_q    <= count_q + COUNT_W'(allocate) - COUNT_W'(free_head);
+      unissued_q <= unissued_q + COUNT_W'(allocate) - COUNT_W'(issue_take);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (post_valid && post_room) begin
+    if (allocate) begin
       entry_q[tail_q] <= post;
+      if (reserve_valid) begin
+        entry_q[tail_q].start    <= reserve_start;
+        entry_q[tail_q].decision <= 1'b1;
+      end
+    end
+    if (fill) begin
+      entry_q[reserved_q] <= post;
     end
     if (vt_rsp_valid) begin
       key_q[answer_q] <= vt_rsp_start_key;
@@ -158,7 +186,8 @@ module nmt_sched_refill
     always_comb begin
       probe_busy[probe] = 1'b0;
       for (int unsigned index = 0; index < DEPTH; index++) begin
-        if (valid_q[index] && (entry_q[index].tenant == probe_tenant[probe])) begin
+        if (valid_q[index] && filled_q[index] &&
+            (entry_q[index].tenant == probe_tenant[probe])) begin
           probe_busy[probe] = 1'b1;
         end
       end
@@ -228,7 +257,7 @@ module nmt_sched_refill
   logic issue_request;
 
   assign clamp_request = state_q == RF_CLAMP;
-  assign issue_request = (unissued_q != '0) && !clamp_request;
+  assign issue_request = (unissued_q != '0) && filled_q[issue_q] && !clamp_request;
   assign issue_take    = issue_request && vt_req_ready;
 
   always_comb begin
@@ -292,7 +321,7 @@ module nmt_sched_refill
     end else begin
       unique case (state_q)
         RF_IDLE: begin
-          if (valid_q[head_q]) begin
+          if (valid_q[head_q] && filled_q[head_q]) begin
             state_q <= RF_DEQ;
           end
         end
