@@ -11,6 +11,8 @@ module nmt_sched
   import nmt_vtime_pkg::*;
   import nmt_shaper_pkg::*;
   import nmt_sched_pkg::*;
+  import nmt_release_pkg::REL_FLOW;
+  import nmt_release_pkg::REL_TENANT;
 #(
     // Event jobs arrive with their flow already checked, so the flow count
     // is unused here.
@@ -35,6 +37,7 @@ module nmt_sched
     nmt_shaper_if.client        sh,
     nmt_olist_if.client         flows,
     nmt_olist_if.client         tenants,
+    nmt_release_if.client       rel,
 
     // Walk end of every unit behind the scheduler
     output logic init_done,
@@ -72,7 +75,15 @@ module nmt_sched
     SQ_EV_WRITE,
     SQ_EV_IDLE,
     SQ_EV_PUSH,
+    SQ_EV_PACE,
+    SQ_EV_RETAG,
+    SQ_RL_LOOKUP,
+    SQ_RL_RECORD,
+    SQ_EV_WAIT,
+    SQ_EV_LIST,
     SQ_ACT_TAG,
+    SQ_ACT_FILL,
+    SQ_ACT_WAIT,
     SQ_ACT_PUSH,
     SQ_OC_TENANT,
     SQ_OC_CHOOSE,
@@ -92,7 +103,16 @@ module nmt_sched
     BACKLOG_EMPTY
   } backlog_e;
 
+  typedef enum logic [2:0] {
+    JOB_COMMAND,
+    JOB_OUTCOME,
+    JOB_RELEASE,
+    JOB_EVENT,
+    JOB_DECISION
+  } job_kind_e;
+
   seq_state_e   state_q;
+  job_kind_e    job_kind_q;
 
   // --------------------------------------------------------------------------
   // Cycle count and walk
@@ -120,7 +140,7 @@ module nmt_sched
   assign evq.now = now_q;
 
   assign init_done = rst_n && !walking_q && flows.init_done && tenants.init_done &&
-      ft_evt.init_done && vt.init_done && sh.init_done;
+      ft_evt.init_done && vt.init_done && sh.init_done && rel.init_done;
   assign ctl.sched_init_done = init_done;
 
   // --------------------------------------------------------------------------
@@ -283,7 +303,8 @@ module nmt_sched
   localparam int unsigned PROBE_COMMAND = 0;
   localparam int unsigned PROBE_OUTCOME = 1;
   localparam int unsigned PROBE_EVENT = 2;
-  localparam int unsigned PROBES = 3;
+  localparam int unsigned PROBE_RELEASE = 3;
+  localparam int unsigned PROBES = 4;
 
   logic            take_decision;
   logic            refill_post;
@@ -331,6 +352,7 @@ module nmt_sched
   assign probe_tenant[PROBE_COMMAND] = command_head.tenant;
   assign probe_tenant[PROBE_OUTCOME] = outcome_head.tenant;
   assign probe_tenant[PROBE_EVENT]   = (state_q == SQ_EV_TENANT) ? tenant_q : held_tenant_q;
+  assign probe_tenant[PROBE_RELEASE] = tenant_id_t'(rel.rel_id);
 
   nmt_sched_refill #(
       .DEPTH (REFILL_DEPTH),
@@ -345,6 +367,9 @@ module nmt_sched
       .post_fill          (state_q == SQ_DC_TENANT),
       .post               (refill_request),
       .post_room          (refill_room),
+      .bucket_valid       (sh.rsp_valid && (sh.rsp_ctx == CTX_W'(CTX_GRANT))),
+      .bucket_wait        (sh.rsp_wait),
+      .bucket_release     (grant_release_t'(sh.rsp_release)),
       .probe_tenant       (probe_tenant),
       .probe_busy         (probe_busy),
       .late               (refill_late),
@@ -396,29 +421,44 @@ module nmt_sched
   // refill outcomes, event, decision. A decision is issued only when nothing
   // visible at or before its cycle is still waiting. Refill results are
   // written first, because later jobs on their tenants wait for them.
-  logic command_due;
-  logic event_due;
-  logic outcome_due;
-  logic caught_up;
-  logic command_before_outcome;
-  logic command_before_event;
-  logic command_first;
-  logic outcome_first;
-  logic pick_command;
-  logic pick_outcome;
-  logic pick_event;
-  logic command_blocked;
-  logic outcome_blocked;
-  logic event_blocked;
-  logic job_open;
-  logic take_result;
-  logic take_resume;
-  logic take_command;
-  logic take_outcome;
-  logic take_event;
-  logic interlock_wait;
-  logic decision_wait;
-  logic idle;
+  logic   command_due;
+  logic   event_due;
+  logic   outcome_due;
+  logic   caught_up;
+  logic   command_before_outcome;
+  logic   command_before_event;
+  logic   command_first;
+  logic   outcome_first;
+  logic   pick_command;
+  logic   pick_outcome;
+  logic   pick_event;
+  logic   pick_release;
+  logic   release_blocked;
+  logic   command_blocked;
+  logic   outcome_blocked;
+  logic   event_blocked;
+  logic   job_open;
+  logic   take_result;
+  logic   take_resume;
+  logic   take_command;
+  logic   take_outcome;
+  logic   take_event;
+  logic   interlock_wait;
+  logic   decision_wait;
+  logic   idle;
+
+  // Releases come after the command and the refill outcomes of their cycle
+  // and before its event. No input is applied, and no decision issued,
+  // while a release visible at or before its cycle may still be unknown:
+  // the bound is the next queued release or the release list's horizon.
+  logic   release_due;
+  logic   release_first;
+  logic   event_first;
+  logic   take_release;
+  cycle_t release_bound;
+
+  assign release_bound = rel.rel_valid ? rel.rel_cycle : rel.horizon;
+  assign release_due   = rel.rel_valid && cycle_le(rel.rel_cycle, now_q);
 
   // Class key lag
   // A decision reads the class virtual time D_V charges back, which is exact
@@ -459,6 +499,7 @@ module nmt_sched
   logic       take_continue;
   logic       outcome_in_class;
   logic       event_in_class;
+  logic       release_in_class;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -493,12 +534,14 @@ module nmt_sched
     if (table_wr_en) begin
       tenant_class_q[table_wr_addr] <= table_wr_data.cls;
       tenant_away_q[table_wr_addr]  <= (table_wr_data.phase == TENANT_REFILLING) ||
-          (table_wr_data.phase == TENANT_DEFERRED);
+          (table_wr_data.phase == TENANT_DEFERRED) || (table_wr_data.phase == TENANT_WAITING);
     end
   end
 
   assign outcome_in_class = dc_pending_q &&
       (tenant_class_q[tenant_addr_t'(outcome_head.tenant)] == class_q);
+  assign release_in_class = dc_pending_q && (rel.rel_kind == REL_TENANT) &&
+      (tenant_class_q[tenant_addr_t'(rel.rel_id)] == class_q);
   assign event_in_class = dc_pending_q &&
       (tenant_class_q[tenant_addr_t'(probe_tenant[PROBE_EVENT])] == class_q) &&
       !tenant_away_q[tenant_addr_t'(probe_tenant[PROBE_EVENT])];
@@ -508,21 +551,52 @@ module nmt_sched
   assign outcome_due = outcome_valid && cycle_le(outcome_head.due, now_q);
   assign command_due = command_valid && cycle_le(command_head.due, now_q);
   assign caught_up = !event_due && !outcome_due && !command_due && !event_held_q &&
-      !evq.event_arriving;
+      !evq.event_arriving && !release_due && !cycle_le(
+      release_bound, now_q
+  );
 
   assign command_before_outcome = !outcome_due || cycle_le(command_head.due, outcome_head.due);
   assign command_before_event = !event_due || cycle_le(command_head.due, evq.event_head.due);
-  assign command_first = command_before_outcome && command_before_event;
-  assign outcome_first = !event_due || cycle_le(outcome_head.due, evq.event_head.due);
+  assign command_first = command_before_outcome && command_before_event &&
+      (!release_due || cycle_le(
+      command_head.due, rel.rel_cycle
+  ));
+  assign outcome_first = (!event_due || cycle_le(
+      outcome_head.due, evq.event_head.due
+  )) && (!command_due || !cycle_le(
+      command_head.due, outcome_head.due
+  )) && (!release_due || cycle_le(
+      outcome_head.due, rel.rel_cycle
+  ));
+  assign release_first = (!command_due || !cycle_le(
+      command_head.due, rel.rel_cycle
+  )) && (!outcome_due || !cycle_le(
+      outcome_head.due, rel.rel_cycle
+  )) && (!event_due || cycle_le(
+      rel.rel_cycle, evq.event_head.due
+  ));
+  assign event_first = (!command_due || !cycle_le(
+      command_head.due, evq.event_head.due
+  )) && (!outcome_due || !cycle_le(
+      outcome_head.due, evq.event_head.due
+  )) && (!release_due || !cycle_le(
+      rel.rel_cycle, evq.event_head.due
+  ));
 
-  assign pick_command = command_due && command_first;
-  assign pick_outcome = !pick_command && outcome_due && outcome_first;
-  assign pick_event = !pick_command && !pick_outcome && event_due;
+  assign pick_command = command_due && command_first && cycle_le(command_head.due, release_bound);
+  assign pick_outcome = outcome_due && outcome_first && cycle_le(outcome_head.due, release_bound);
+  assign pick_release = release_due && release_first;
+  assign pick_event = event_due && event_first && !cycle_le(release_bound, evq.event_head.due);
 
   assign command_blocked = dc_pending_q || probe_busy[PROBE_COMMAND] || (refill_late && cycle_le(
       refill_late_due, command_head.due
   ));
   assign outcome_blocked = probe_busy[PROBE_OUTCOME] || outcome_in_class;
+  assign release_blocked = release_in_class ||
+      ((rel.rel_kind == REL_TENANT) && probe_busy[PROBE_RELEASE]) ||
+      (refill_late && cycle_le(
+      refill_late_due, rel.rel_cycle
+  ));
   assign event_blocked = refill_late && cycle_le(refill_late_due, evq.event_head.due);
 
   // Every job starts at most one refill, so one free entry at its start is
@@ -533,6 +607,7 @@ module nmt_sched
   assign take_resume = job_open && event_held_q && !probe_busy[PROBE_EVENT] && !event_in_class;
   assign take_command = job_open && !event_held_q && pick_command && !command_blocked;
   assign take_outcome = job_open && !event_held_q && pick_outcome && !outcome_blocked;
+  assign take_release = job_open && !event_held_q && pick_release && !release_blocked;
   assign take_event = job_open && !event_held_q && pick_event && !event_blocked;
   assign take_decision = job_open && !dc_pending_q && caught_up && !refill_late &&
       (charge_wait_q == '0) &&
@@ -543,12 +618,14 @@ module nmt_sched
   assign command_pop = take_command;
   assign evq.event_pop = take_event;
   assign outcome_pop = take_outcome;
+  assign rel.rel_ready = take_release;
 
   // Cycles in which the sequencer could start a job but a refill holds it
   assign interlock_wait = idle && !take_result && !take_continue && !take_resume && !take_command &&
       !take_outcome && !take_event && !take_decision &&
       (event_held_q || !refill_room || (pick_command && command_blocked) ||
        (pick_outcome && outcome_blocked) || (pick_event && event_blocked) ||
+       (pick_release && release_blocked) ||
        (caught_up && refill_late));
   assign decision_wait = interlock_wait && root.take_valid && evq.grant_room;
 
@@ -580,12 +657,68 @@ module nmt_sched
   logic                       request_done_q;
   class_count_t               class_count_q    [CLASSES];
 
+  // Pacing and token waits
+  len_t                       served_len_q;
+  logic                       activation_q;
+  time_ns_t                   grant_ceil_q;
+  logic                       grant_due_q;
+  release_t                   wait_release_q;
+
+  // A tenant keeps its tags when it goes to the release list, and is tagged
+  // again at its release.
+  tag_t                       listed_finish_q;
+
+  // --------------------------------------------------------------------------
+  // Logical cycle and its time base
+  // --------------------------------------------------------------------------
+  // The release list follows the cycle of the job in hand, or of the oldest
+  // input waiting, and every job reads the time base of its own cycle.
+  cycle_t                     front_request;
+  cycle_t                     front_cycle;
+  time_t                      front_time;
+  logic                       time_load_q;
+
+  always_comb begin
+    front_request = now_q;
+    if (state_q != SQ_IDLE) begin
+      front_request = job_time_q;
+    end else begin
+      if (release_due && cycle_le(rel.rel_cycle, front_request)) begin
+        front_request = rel.rel_cycle;
+      end
+      if (event_due && cycle_le(evq.event_head.due, front_request)) begin
+        front_request = evq.event_head.due;
+      end
+      if (outcome_due && cycle_le(outcome_head.due, front_request)) begin
+        front_request = outcome_head.due;
+      end
+      if (command_due && cycle_le(command_head.due, front_request)) begin
+        front_request = command_head.due;
+      end
+    end
+  end
+
+  nmt_sched_release_time u_past (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .now      (now_q),
+      .time_now (regs.time_now),
+      .time_inc (regs.time_inc),
+      .req_cycle(front_request),
+      .rsp_cycle(front_cycle),
+      .rsp_time (front_time)
+  );
+
+  assign rel.front_cycle = front_cycle;
+  assign rel.front_time  = front_time;
+  assign rel.time_inc    = regs.time_inc;
+
   // --------------------------------------------------------------------------
   // Event job kind
   // --------------------------------------------------------------------------
   // nmt_evt has checked and classified the event in its visibility cycle.
-  logic                       event_post_grant;
-  backlog_e                   event_backlog;
+  logic     event_post_grant;
+  backlog_e event_backlog;
 
   assign event_post_grant = event_q.flags[EVT_FLAG_POST_GRANT];
 
@@ -599,6 +732,29 @@ module nmt_sched
   end
 
   // --------------------------------------------------------------------------
+  // Pacing check and head placement
+  // --------------------------------------------------------------------------
+  // A paced flow that becomes backlogged first has its release time checked
+  // by the shaper. An unpaced flow is always due, and a released flow has
+  // already waited.
+  logic     pace_check;
+  logic     shaper_waited;
+  logic     becomes_head;
+  logic     becomes_head_read;
+  release_t now_release;
+
+  assign pace_check = (tags_q.inv_rate != '0) && (job_kind_q != JOB_RELEASE) &&
+      (event_backlog != BACKLOG_NONE);
+  assign shaper_waited = sh.rsp_valid && (sh.rsp_ctx == CTX_W'(CTX_WAIT));
+  assign now_release = {job_now_q, PACE_SHIFT_W'(0)};
+
+  // A flow becomes the head of an inactive tenant, or of a waiting tenant
+  // whose head was withdrawn.
+  assign becomes_head = (record_q.phase == TENANT_INACTIVE) ||
+      ((record_q.phase == TENANT_WAITING) && !record_q.head_valid);
+  assign becomes_head_read = (table_rd_data.phase == TENANT_INACTIVE) ||
+      ((table_rd_data.phase == TENANT_WAITING) && !table_rd_data.head_valid);
+
   // Requests
   // --------------------------------------------------------------------------
   logic phase_0;
@@ -717,6 +873,12 @@ module nmt_sched
     ft_cmd.link_flow          = flow_q;
     ft_cmd.link_tenant        = tenant_q;
 
+    // Release list
+    rel.push_valid            = 1'b0;
+    rel.push_kind             = REL_FLOW;
+    rel.push_id               = entry_id_t'(flow_q);
+    rel.push_time             = tags_q.next_release;
+
     // Root and grant FIFO
     root.dec_valid            = 1'b0;
     root.charge_valid         = 1'b0;
@@ -771,7 +933,7 @@ module nmt_sched
 
       SQ_CMD_LINK: ft_cmd.link_valid = 1'b1;
 
-      SQ_EV_LOOKUP: begin
+      SQ_EV_LOOKUP, SQ_RL_LOOKUP: begin
         ft_evt.lookup_valid   = phase_0;
         ft_evt.rekey_rd_valid = phase_0;
       end
@@ -779,21 +941,59 @@ module nmt_sched
       SQ_EV_TENANT: table_rd_en = 1'b1;
 
       SQ_EV_CLASSIFY: begin
-        if ((event_backlog == BACKLOG_NEW) || (event_backlog == BACKLOG_CONTINUED)) begin
+        if (((event_backlog == BACKLOG_NEW) || (event_backlog == BACKLOG_CONTINUED)) &&
+            !pace_check) begin
           vt.req_valid       = 1'b1;
           vt.req_op          = VT_TAG;
           vt.req_tag         = tags_q.finish;
           vt.req_len         = event_q.len;
           vt.req_inv_weight  = tags_q.inv_weight;
           vt.req_new_backlog = event_backlog == BACKLOG_NEW;
-          vt.req_clamp       = table_rd_data.phase == TENANT_INACTIVE;
+          vt.req_clamp       = becomes_head_read;
         end
+      end
+
+      // Release time: the later of the stored time and now on a new backlog,
+      // advanced by the granted frame after a grant
+      SQ_EV_PACE: begin
+        sh.req_valid       = !request_done_q;
+        sh.req_op          = SH_PACE;
+        sh.req_now         = job_now_q;
+        sh.req_release     = tags_q.next_release;
+        sh.req_len         = (event_backlog == BACKLOG_NEW) ? '0 : served_len_q;
+        sh.req_inv_rate    = tags_q.inv_rate;
+        sh.req_new_backlog = event_backlog == BACKLOG_NEW;
+        sh.req_ctx         = CTX_W'(CTX_WAIT);
+      end
+
+      SQ_EV_RETAG: begin
+        vt.req_valid       = 1'b1;
+        vt.req_op          = VT_TAG;
+        vt.req_tag         = tags_q.finish;
+        vt.req_len         = event_q.len;
+        vt.req_inv_weight  = tags_q.inv_weight;
+        vt.req_new_backlog = event_backlog == BACKLOG_NEW;
+        vt.req_clamp       = becomes_head;
+      end
+
+      SQ_EV_WAIT: begin
+        ft_evt.write_valid        = phase_0;
+        ft_evt.write_len_en       = 1'b1;
+        ft_evt.write_status.state = FS_WAITING;
+        ft_evt.rekey_wr_valid     = phase_0;
+      end
+
+      SQ_EV_LIST: begin
+        rel.push_valid = 1'b1;
+        rel.push_kind  = REL_FLOW;
+        rel.push_id    = entry_id_t'(flow_q);
+        rel.push_time  = tags_q.next_release;
       end
 
       SQ_EV_WRITE: begin
         ft_evt.write_valid        = phase_0;
         ft_evt.write_len_en       = 1'b1;
-        ft_evt.write_status.state = (record_q.phase == TENANT_INACTIVE) ? FS_HEAD : FS_LISTED;
+        ft_evt.write_status.state = becomes_head ? FS_HEAD : FS_LISTED;
         ft_evt.rekey_wr_valid     = phase_0;
         if (phase_0 && (record_q.phase == TENANT_INACTIVE)) begin
           vt.req_valid       = 1'b1;
@@ -810,6 +1010,7 @@ module nmt_sched
       SQ_EV_IDLE: begin
         ft_evt.write_valid        = phase_0;
         ft_evt.write_status.state = FS_IDLE;
+        ft_evt.rekey_wr_valid     = phase_0 && (tags_q.inv_rate != '0);
       end
 
       SQ_EV_PUSH: begin
@@ -822,12 +1023,27 @@ module nmt_sched
         };
       end
 
+      // Bucket filled at a new backlog of the tenant
+      SQ_ACT_FILL: begin
+        sh.req_valid = !request_done_q;
+        sh.req_op    = SH_FILL;
+        sh.req_len   = '0;
+        sh.req_ctx   = CTX_W'(CTX_WAIT);
+      end
+
+      SQ_ACT_WAIT: begin
+        rel.push_valid = 1'b1;
+        rel.push_kind  = REL_TENANT;
+        rel.push_id    = entry_id_t'(tenant_q);
+        rel.push_time  = wait_release_q;
+      end
+
       SQ_ACT_PUSH: begin
         tenants.dec_valid = 1'b1;
         tenants.dec_op = OL_PUSH;
         tenants.dec_entry = '{
             id: entry_id_t'(tenant_q),
-            rank: tag_key(record_q.finish),
+            rank: tag_key(listed_finish_q),
             key: vtime_key_q
         };
       end
@@ -872,6 +1088,7 @@ module nmt_sched
         sh.req_valid = 1'b1;
         sh.req_op    = SH_FILL;
         sh.req_now   = dc_now_q;
+        sh.req_ctx   = CTX_W'(CTX_GRANT);
       end
 
       SQ_RF_READ: table_rd_en = 1'b1;
@@ -940,6 +1157,7 @@ module nmt_sched
       root.charge_valid        = 1'b0;
       evq.grant_push           = 1'b0;
       table_rd_en              = 1'b0;
+      rel.push_valid           = 1'b0;
     end
   end
 
@@ -966,10 +1184,13 @@ module nmt_sched
     refill_request.sigma           = table_rd_data.sigma;
     unique case (state_q)
       SQ_DC_TENANT: refill_post = 1'b1;
-      SQ_EV_IDLE:   refill_post = phase_0 && refill_after_q;
-      SQ_EV_PUSH:   refill_post = flows.dec_ready && refill_after_q;
-      SQ_OC_CHOOSE: refill_post = !table_rd_data.head_valid && (table_rd_data.flow_count != '0);
-      default:      ;
+      SQ_EV_IDLE: refill_post = phase_0 && refill_after_q;
+      SQ_EV_PUSH: refill_post = flows.dec_ready && refill_after_q;
+      SQ_EV_LIST: refill_post = rel.push_ready && refill_after_q;
+      SQ_OC_CHOOSE:
+      refill_post = !table_rd_data.head_valid && (table_rd_data.flow_count != '0) &&
+          (job_kind_q != JOB_RELEASE);
+      default: ;
     endcase
     if (!init_done) begin
       refill_post = 1'b0;
@@ -1005,11 +1226,13 @@ module nmt_sched
           end else if (take_continue) begin
             state_q <= SQ_DC_RESULT;
           end else if (take_resume) begin
-            state_q <= SQ_EV_LOOKUP;
+            state_q <= (job_kind_q == JOB_RELEASE) ? SQ_RL_LOOKUP : SQ_EV_LOOKUP;
           end else if (take_command) begin
             state_q <= SQ_CMD_READ;
           end else if (take_outcome) begin
             state_q <= SQ_OC_TENANT;
+          end else if (take_release) begin
+            state_q <= (rel.rel_kind == REL_TENANT) ? SQ_OC_TENANT : SQ_RL_LOOKUP;
           end else if (take_event) begin
             state_q <= SQ_EV_LOOKUP;
           end
@@ -1053,6 +1276,20 @@ module nmt_sched
           end
         end
 
+        // A released flow is looked up as an event job is, and then takes
+        // the event path as a new backlog.
+        SQ_RL_LOOKUP: begin
+          if (phase_0) begin
+            state_q <= SQ_RL_RECORD;
+          end
+        end
+
+        SQ_RL_RECORD: begin
+          if (ft_evt.lookup_rsp_valid) begin
+            state_q <= SQ_EV_TENANT;
+          end
+        end
+
         // A tenant with a refill in flight holds its events, and the
         // sequencer writes refill results meanwhile.
         SQ_EV_TENANT: begin
@@ -1068,9 +1305,41 @@ module nmt_sched
         SQ_EV_CLASSIFY: begin
           if (seq_vt_valid) begin
             state_q <= SQ_EV_TAG;
+          end else if (pace_check) begin
+            state_q <= SQ_EV_PACE;
           end else if (event_backlog == BACKLOG_EMPTY) begin
             state_q <= SQ_EV_IDLE;
           end else begin
+            state_q <= SQ_IDLE;
+          end
+        end
+
+        SQ_EV_PACE: begin
+          if (sh.req_valid && sh.req_ready) begin
+            request_done_q <= 1'b1;
+          end
+          if (shaper_waited) begin
+            request_done_q <= 1'b0;
+            if (event_backlog == BACKLOG_EMPTY) begin
+              state_q <= SQ_EV_IDLE;
+            end else if (sh.rsp_due) begin
+              state_q <= SQ_EV_RETAG;
+            end else begin
+              state_q <= SQ_EV_WAIT;
+            end
+          end
+        end
+
+        SQ_EV_RETAG: state_q <= SQ_EV_TAG;
+
+        SQ_EV_WAIT: begin
+          if (phase_0) begin
+            state_q <= SQ_EV_LIST;
+          end
+        end
+
+        SQ_EV_LIST: begin
+          if (rel.push_ready) begin
             state_q <= SQ_IDLE;
           end
         end
@@ -1083,7 +1352,11 @@ module nmt_sched
 
         SQ_EV_WRITE: begin
           if (phase_0) begin
-            state_q <= (record_q.phase == TENANT_INACTIVE) ? SQ_ACT_TAG : SQ_EV_PUSH;
+            if (record_q.phase == TENANT_INACTIVE) begin
+              state_q <= SQ_ACT_TAG;
+            end else begin
+              state_q <= becomes_head ? SQ_WRITE_BACK : SQ_EV_PUSH;
+            end
           end
         end
 
@@ -1100,9 +1373,35 @@ module nmt_sched
         end
 
         // Tenant listed in its class
+        // A new backlog fills the bucket and waits while the tokens are
+        // negative. A refill outcome waits with the release time of the
+        // last grant unless that time is due.
         SQ_ACT_TAG: begin
           if (vtime_waited) begin
-            state_q <= SQ_ACT_PUSH;
+            if (activation_q && record_q.shaped) begin
+              state_q <= SQ_ACT_FILL;
+            end else if (!activation_q && (job_kind_q == JOB_OUTCOME) && record_q.shaped &&
+                         record_q.grant_wait && !grant_due_q) begin
+              state_q <= SQ_ACT_WAIT;
+            end else begin
+              state_q <= SQ_ACT_PUSH;
+            end
+          end
+        end
+
+        SQ_ACT_FILL: begin
+          if (sh.req_valid && sh.req_ready) begin
+            request_done_q <= 1'b1;
+          end
+          if (shaper_waited) begin
+            request_done_q <= 1'b0;
+            state_q        <= sh.rsp_wait ? SQ_ACT_WAIT : SQ_ACT_PUSH;
+          end
+        end
+
+        SQ_ACT_WAIT: begin
+          if (rel.push_ready) begin
+            state_q <= SQ_WRITE_BACK;
           end
         end
 
@@ -1118,7 +1417,7 @@ module nmt_sched
         SQ_OC_CHOOSE: begin
           if (table_rd_data.head_valid) begin
             state_q <= SQ_ACT_TAG;
-          end else if (table_rd_data.flow_count != '0) begin
+          end else if ((table_rd_data.flow_count != '0) && (job_kind_q != JOB_RELEASE)) begin
             state_q <= SQ_IDLE;
           end else begin
             state_q <= SQ_WRITE_BACK;
@@ -1161,7 +1460,14 @@ module nmt_sched
   // Job data
   // --------------------------------------------------------------------------
   always_ff @(posedge clk) begin
+    if (take_command || take_outcome || take_release || take_event || take_decision) begin
+      activation_q <= 1'b0;
+    end
+    if (time_load_q) begin
+      job_now_q <= front_time;
+    end
     if (take_command) begin
+      job_kind_q       <= JOB_COMMAND;
       job_time_q       <= command_head.due;
       job_now_q        <= command_head.now;
       cmd_op_q         <= command_head.op;
@@ -1176,6 +1482,7 @@ module nmt_sched
       cmd_pace_q       <= command_head.pace_inv_rate;
     end
     if (take_outcome) begin
+      job_kind_q <= JOB_OUTCOME;
       job_time_q <= outcome_head.due;
       tenant_q   <= outcome_head.tenant;
     end
@@ -1183,7 +1490,18 @@ module nmt_sched
       tenant_q <= result.tenant;
       result_q <= result;
     end
+    if (take_release) begin
+      job_kind_q     <= JOB_RELEASE;
+      job_time_q     <= rel.rel_cycle;
+      tenant_q       <= tenant_id_t'(rel.rel_id);
+      flow_q         <= flow_id_t'(rel.rel_id);
+      event_q.flow   <= flow_id_t'(rel.rel_id);
+      event_q.flags  <= '0;
+      event_kind_q   <= EVENT_NEW;
+      refill_after_q <= 1'b0;
+    end
     if (take_event) begin
+      job_kind_q     <= JOB_EVENT;
       job_time_q     <= evq.event_head.due;
       job_now_q      <= evq.event_head.now;
       event_q        <= evq.event_head.evt;
@@ -1213,6 +1531,7 @@ module nmt_sched
           if (cmd_op_q == CMD_CFG_TENANT) begin
             record_q.inv_weight <= cmd_inv_weight_q;
             record_q.sigma      <= cmd_sigma_q;
+            record_q.shaped     <= cmd_rate_q != '0;
             if (!record_q.configured) begin
               record_q.configured <= 1'b1;
               record_q.phase      <= TENANT_INACTIVE;
@@ -1226,13 +1545,25 @@ module nmt_sched
       end
 
       SQ_EV_RECORD: begin
-        status_q <= ft_evt.lookup_rsp_status;
-        tenant_q <= ft_evt.lookup_rsp_tenant;
-        tags_q   <= ft_evt.rekey_rsp_tags;
+        status_q     <= ft_evt.lookup_rsp_status;
+        tenant_q     <= ft_evt.lookup_rsp_tenant;
+        tags_q       <= ft_evt.rekey_rsp_tags;
+        served_len_q <= ft_evt.lookup_rsp_len;
+      end
+
+      SQ_RL_RECORD: begin
+        status_q    <= ft_evt.lookup_rsp_status;
+        tenant_q    <= ft_evt.lookup_rsp_tenant;
+        tags_q      <= ft_evt.rekey_rsp_tags;
+        event_q.len <= ft_evt.lookup_rsp_len;
       end
 
       SQ_EV_CLASSIFY: begin
         record_q <= table_rd_data;
+        if ((tags_q.inv_rate == '0) && (event_backlog == BACKLOG_NEW) &&
+            (job_kind_q != JOB_RELEASE) && (tags_q.next_release < now_release)) begin
+          tags_q.next_release <= now_release;
+        end
         refill_after_q <= event_post_grant && (table_rd_data.phase == TENANT_DEFERRED) &&
             (table_rd_data.deferred_flow == flow_q);
       end
@@ -1244,10 +1575,17 @@ module nmt_sched
         end
       end
 
+      SQ_EV_PACE: begin
+        if (shaper_waited) begin
+          tags_q.next_release <= sh.rsp_release;
+        end
+      end
+
       SQ_EV_WRITE: begin
         if (phase_0) begin
-          status_q.state <= (record_q.phase == TENANT_INACTIVE) ? FS_HEAD : FS_LISTED;
-          if (record_q.phase == TENANT_INACTIVE) begin
+          status_q.state <= becomes_head ? FS_HEAD : FS_LISTED;
+          activation_q   <= record_q.phase == TENANT_INACTIVE;
+          if (becomes_head) begin
             record_q.head_valid                  <= 1'b1;
             record_q.head_flow                   <= flow_q;
             record_q.head_len                    <= event_q.len;
@@ -1265,23 +1603,41 @@ module nmt_sched
       end
 
       SQ_ACT_TAG: begin
+        grant_due_q    <= grant_ceil_q <= job_now_q[TIME_W-1:TIME_FRAC_W];
+        wait_release_q <= record_q.grant_release;
         if (vtime_waited) begin
-          record_q.finish <= vt.rsp_finish;
+          listed_finish_q <= vt.rsp_finish;
           vtime_key_q     <= vt.rsp_start_key;
+        end
+      end
+
+      SQ_ACT_FILL: begin
+        if (shaper_waited) begin
+          wait_release_q <= sh.rsp_release;
+        end
+      end
+
+      SQ_ACT_WAIT: begin
+        if (rel.push_ready) begin
+          record_q.phase <= TENANT_WAITING;
         end
       end
 
       SQ_ACT_PUSH: begin
         if (tenants.dec_ready) begin
-          record_q.phase <= TENANT_LISTED;
+          record_q.phase  <= TENANT_LISTED;
+          record_q.finish <= listed_finish_q;
         end
       end
 
       SQ_OC_CHOOSE: begin
         record_q <= table_rd_data;
-        if (!table_rd_data.head_valid && table_rd_data.flow_count == '0) begin
+        if (!table_rd_data.head_valid &&
+            (table_rd_data.flow_count == '0 || job_kind_q == JOB_RELEASE)) begin
           record_q.phase <= TENANT_INACTIVE;
         end
+        grant_ceil_q <= table_rd_data.grant_release[RELEASE_W-1:RELEASE_FRAC_W] +
+            TIME_NS_W'(table_rd_data.grant_release[RELEASE_FRAC_W-1:0] != '0);
       end
 
       SQ_DC_TENANT: record_q <= table_rd_data;
@@ -1303,10 +1659,22 @@ module nmt_sched
           record_q.flow_count                  <= table_rd_data.flow_count - flow_count_t'(1);
           head_len_q[tenant_addr_t'(tenant_q)] <= result_q.len;
         end
+        if (result_q.grant) begin
+          record_q.grant_wait    <= result_q.grant_wait;
+          record_q.grant_release <= result_q.grant_release;
+        end
       end
 
       default: ;
     endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      time_load_q <= 1'b0;
+    end else begin
+      time_load_q <= take_outcome || take_release;
+    end
   end
 
   // --------------------------------------------------------------------------

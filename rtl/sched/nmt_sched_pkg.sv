@@ -23,11 +23,12 @@ package nmt_sched_pkg;
   // --------------------------------------------------------------------------
   // Tenant record
   // --------------------------------------------------------------------------
-  typedef enum logic [1:0] {
-    TENANT_INACTIVE  = 2'd0,
-    TENANT_LISTED    = 2'd1,
-    TENANT_REFILLING = 2'd2,
-    TENANT_DEFERRED  = 2'd3
+  typedef enum logic [2:0] {
+    TENANT_INACTIVE  = 3'd0,
+    TENANT_LISTED    = 3'd1,
+    TENANT_REFILLING = 3'd2,
+    TENANT_DEFERRED  = 3'd3,
+    TENANT_WAITING   = 3'd4
   } tenant_phase_e;
 
   localparam int unsigned FLOW_COUNT_W = $clog2(MAX_CHILDREN + 1);
@@ -35,19 +36,22 @@ package nmt_sched_pkg;
   typedef logic [FLOW_COUNT_W-1:0] flow_count_t;
 
   typedef struct packed {
-    logic          configured;
-    tenant_phase_e phase;
-    class_id_t     cls;
-    inv_weight_t   inv_weight;
-    sigma_t        sigma;
-    tag_t          finish;
-    logic          head_valid;
-    flow_id_t      head_flow;
-    len_t          head_len;
-    tag_t          head_finish;
-    inv_weight_t   head_inv_weight;
-    flow_id_t      deferred_flow;
-    flow_count_t   flow_count;
+    logic                                configured;
+    tenant_phase_e                       phase;
+    class_id_t                           cls;
+    inv_weight_t                         inv_weight;
+    sigma_t                              sigma;
+    tag_t                                finish;
+    logic                                head_valid;
+    flow_id_t                            head_flow;
+    len_t                                head_len;
+    tag_t                                head_finish;
+    inv_weight_t                         head_inv_weight;
+    flow_id_t                            deferred_flow;
+    flow_count_t                         flow_count;
+    logic                                shaped;
+    logic                                grant_wait;
+    logic [TIME_NS_W+RELEASE_FRAC_W-1:0] grant_release;
   } tenant_rec_t;
 
   localparam int unsigned TENANT_REC_W = $bits(tenant_rec_t);
@@ -113,7 +117,8 @@ package nmt_sched_pkg;
   typedef enum logic [CTX_W-1:0] {
     CTX_NONE   = 2'd0,
     CTX_WAIT   = 2'd1,
-    CTX_REFILL = 2'd2
+    CTX_GRANT  = 2'd2,
+    CTX_REFILL = 2'd3
   } sched_ctx_e;
 
   // --------------------------------------------------------------------------
@@ -134,6 +139,9 @@ package nmt_sched_pkg;
     sigma_t      sigma;
   } refill_request_t;
 
+  // Release time of a tenant whose grant left its tokens negative
+  typedef logic [TIME_NS_W+RELEASE_FRAC_W-1:0] grant_release_t;
+
   // Changes to the tenant record, applied by the sequencer
   typedef struct packed {
     tenant_id_t     tenant;
@@ -144,6 +152,9 @@ package nmt_sched_pkg;
     len_t           len;
     tag_t           finish;
     inv_weight_t    inv_weight;
+    logic           grant;
+    logic           grant_wait;
+    grant_release_t grant_release;
   } refill_result_t;
 
   // List key of a stored tag

@@ -31,6 +31,11 @@ module nmt_sched_refill
     output logic   late,
     output cycle_t late_due,
 
+    // Token bucket outcome of each decision's grant, in decision order
+    input logic           bucket_valid,
+    input logic           bucket_wait,
+    input grant_release_t bucket_release,
+
     // Record changes for the sequencer
     output logic           result_valid,
     output refill_result_t result,
@@ -96,11 +101,15 @@ module nmt_sched_refill
   // Entries are allocated at the tail when the sequencer starts a refill and
   // freed at the head once the sequencer has written its result. The tag
   // unit is asked for V_t in entry order, ahead of the list request.
-  refill_request_t               entry_q    [DEPTH];
-  logic                          valid_q    [DEPTH];
-  logic                          filled_q   [DEPTH];
-  logic                          key_valid_q[DEPTH];
-  key_t                          key_q      [DEPTH];
+  refill_request_t               entry_q         [DEPTH];
+  logic                          valid_q         [DEPTH];
+  logic                          filled_q        [DEPTH];
+  logic                          key_valid_q     [DEPTH];
+  logic                          bucket_pending_q[DEPTH];
+  logic                          bucket_wait_q   [DEPTH];
+  grant_release_t                bucket_release_q[DEPTH];
+  ptr_t                          bucket_index;
+  key_t                          key_q           [DEPTH];
   ptr_t                          tail_q;
   ptr_t                          reserved_q;
   ptr_t                          head_q;
@@ -127,16 +136,18 @@ module nmt_sched_refill
       count_q    <= '0;
       unissued_q <= '0;
       for (int unsigned index = 0; index < DEPTH; index++) begin
-        valid_q[index]     <= 1'b0;
-        filled_q[index]    <= 1'b0;
-        key_valid_q[index] <= 1'b0;
+        valid_q[index]          <= 1'b0;
+        filled_q[index]         <= 1'b0;
+        key_valid_q[index]      <= 1'b0;
+        bucket_pending_q[index] <= 1'b0;
       end
     end else begin
       if (allocate) begin
-        valid_q[tail_q]     <= 1'b1;
-        filled_q[tail_q]    <= !reserve_valid;
-        key_valid_q[tail_q] <= 1'b0;
-        tail_q              <= next_ptr(tail_q);
+        valid_q[tail_q]          <= 1'b1;
+        filled_q[tail_q]         <= !reserve_valid;
+        bucket_pending_q[tail_q] <= reserve_valid;
+        key_valid_q[tail_q]      <= 1'b0;
+        tail_q                   <= next_ptr(tail_q);
       end
 
       if (reserve_valid) begin
@@ -145,6 +156,10 @@ module nmt_sched_refill
 
       if (fill) begin
         filled_q[reserved_q] <= 1'b1;
+      end
+
+      if (bucket_valid) begin
+        bucket_pending_q[bucket_index] <= 1'b0;
       end
 
       if (issue_take) begin
@@ -179,6 +194,23 @@ module nmt_sched_refill
     end
     if (vt_rsp_valid) begin
       key_q[answer_q] <= vt_rsp_start_key;
+    end
+    if (bucket_valid) begin
+      bucket_wait_q[bucket_index]    <= bucket_wait;
+      bucket_release_q[bucket_index] <= bucket_release;
+    end
+  end
+
+  // Oldest decision still waiting for its bucket outcome
+  always_comb begin
+    ptr_t index;
+    bucket_index = head_q;
+    index        = head_q;
+    for (int unsigned offset = 0; offset < DEPTH; offset++) begin
+      if (bucket_pending_q[index] && !bucket_pending_q[bucket_index]) begin
+        bucket_index = index;
+      end
+      index = next_ptr(index);
     end
   end
 
@@ -303,9 +335,16 @@ module nmt_sched_refill
     flow_wr_status.state = FS_HEAD;
   end
 
-  assign result_valid = state_q == RF_POST;
-  assign result = result_q;
-  assign free_head = (state_q == RF_POST) && result_done;
+  // A decision's result also carries the bucket outcome of its grant
+  always_comb begin
+    result               = result_q;
+    result.grant         = entry_q[head_q].decision;
+    result.grant_wait    = bucket_wait_q[head_q];
+    result.grant_release = bucket_release_q[head_q];
+  end
+
+  assign result_valid = (state_q == RF_POST) && !bucket_pending_q[head_q];
+  assign free_head = result_valid && result_done;
 
   assign deferral_taken = (state_q == RF_ANSWER) && list_rsp_valid && deferral;
 
@@ -375,7 +414,7 @@ module nmt_sched_refill
         end
 
         RF_POST: begin
-          if (result_done) begin
+          if (result_valid && result_done) begin
             state_q <= RF_IDLE;
           end
         end
