@@ -57,8 +57,37 @@ module nmt_sched_chk
     input tenant_id_t    refill_rsp_tenant,
     input tenant_id_t    tenant,
     input logic          lookup_rsp_valid,
-    input logic          rekey_rsp_valid
+    input logic          rekey_rsp_valid,
+
+    // Refills in flight
+    input logic            refill_post,
+    input tenant_id_t      refill_post_tenant,
+    input logic            refill_room,
+    input logic            refill_valid       [REFILL_DEPTH],
+    input logic            refill_filled      [REFILL_DEPTH],
+    input logic            refill_fill,
+    input refill_request_t refill_entry       [REFILL_DEPTH],
+    input logic            result_done,
+    input tenant_id_t      record_tenant,
+    input tenant_id_t      result_tenant,
+    input logic            decision_wait,
+    input logic            refill_port_wait,
+    input logic            refill_key_request,
+    input logic            refill_key_answer,
+    input logic            refill_list_request,
+    input logic            refill_list_answer
 );
+
+  function automatic logic in_flight(input tenant_id_t probe);
+    logic found;
+    found = 1'b0;
+    for (int unsigned index = 0; index < REFILL_DEPTH; index++) begin
+      if (refill_valid[index] && refill_filled[index] && (refill_entry[index].tenant == probe)) begin
+        found = 1'b1;
+      end
+    end
+    return found;
+  endfunction
 
   // --------------------------------------------------------------------------
   // Logical order
@@ -99,6 +128,68 @@ module nmt_sched_chk
   assert property (@(posedge clk) disable iff (!rst_n) flows_rsp_valid && flows_rsp_op == OL_PUSH |->
       flows_rsp_status == OLS_OK)
   else $error("flow list refused a push (status %0d)", flows_rsp_status);
+
+  // --------------------------------------------------------------------------
+  // Refills beside the sequencer
+  // --------------------------------------------------------------------------
+  a_refill_room :
+  assert property (@(posedge clk) disable iff (!rst_n) refill_post && !refill_fill |-> refill_room)
+  else $error("refill started with no free entry");
+
+  a_refill_per_tenant :
+  assert property (@(posedge clk) disable iff (!rst_n) refill_post |-> !in_flight(
+      refill_post_tenant
+  ))
+  else $error("second refill of tenant %0d in flight", refill_post_tenant);
+
+  a_decision_tenant_settled :
+  assert property (@(posedge clk) disable iff (!rst_n) class_result |-> !in_flight(
+      tenant_id_t'(tenants_rsp_id)
+  ))
+  else $error("class decision chose tenant %0d while its refill is in flight", tenants_rsp_id);
+
+  // V_t answers return in entry order, and one list request is outstanding
+  localparam int unsigned OUTSTANDING_W = $clog2(REFILL_DEPTH + 2);
+
+  logic [OUTSTANDING_W-1:0] keys_outstanding;
+  logic [OUTSTANDING_W-1:0] lists_outstanding;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      keys_outstanding  <= '0;
+      lists_outstanding <= '0;
+    end else begin
+      keys_outstanding <= keys_outstanding + OUTSTANDING_W'(refill_key_request) -
+          OUTSTANDING_W'(refill_key_answer);
+      lists_outstanding <= lists_outstanding + OUTSTANDING_W'(refill_list_request) -
+          OUTSTANDING_W'(refill_list_answer);
+    end
+  end
+
+  a_refill_key_answer :
+  assert property (@(posedge clk) disable iff (!rst_n) refill_key_answer |->
+      keys_outstanding != '0 || refill_key_request)
+  else $error("refill V_t answer with no request outstanding");
+
+  a_refill_keys_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) keys_outstanding <=
+      OUTSTANDING_W'(REFILL_DEPTH))
+  else $error("more refill V_t requests outstanding than refills in flight");
+
+  a_refill_list_answer :
+  assert property (@(posedge clk) disable iff (!rst_n) refill_list_answer |->
+      lists_outstanding == OUTSTANDING_W'(1))
+  else $error("flow list answer with no refill request outstanding");
+
+  a_refill_list_single :
+  assert property (@(posedge clk) disable iff (!rst_n) refill_list_request |->
+      lists_outstanding == '0)
+  else $error("second refill list request outstanding");
+
+  a_result_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) result_done |->
+      record_tenant == tenant && result_tenant == tenant)
+  else $error("refill result of tenant %0d written to tenant %0d", tenant, record_tenant);
 
   // --------------------------------------------------------------------------
   // Queues and unit handshakes
@@ -170,6 +261,35 @@ module nmt_sched_chk
   c_decision_held :
   cover property (@(posedge clk) disable iff (!rst_n) idle && !caught_up);
 
+  c_decision_refill_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) decision_wait);
+
+  c_refill_port_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) refill_port_wait);
+
+  // --------------------------------------------------------------------------
+  // Refill wait counts
+  // --------------------------------------------------------------------------
+  longint unsigned decision_wait_cycles;
+  longint unsigned refill_port_wait_cycles;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      decision_wait_cycles    <= 0;
+      refill_port_wait_cycles <= 0;
+    end else begin
+      decision_wait_cycles    <= decision_wait_cycles + longint'(decision_wait);
+      refill_port_wait_cycles <= refill_port_wait_cycles + longint'(refill_port_wait);
+    end
+  end
+
+  final
+    $display(
+        "SCHED: %0d cycles of decisions held by refills, %0d cycles of refill requests waiting for a port",
+        decision_wait_cycles,
+        refill_port_wait_cycles
+    );
+
 endmodule
 
 `ifndef SYNTHESIS
@@ -217,8 +337,24 @@ bind nmt_sched nmt_sched_chk u_sched_chk (
     .ft_cmd_init_done    (ft_cmd.init_done),
     .refill_rsp_valid    (ft_sched.refill_rsp_valid),
     .refill_rsp_tenant   (ft_sched.refill_rsp_tenant),
-    .tenant              (tenant_q),
+    .tenant              (refill_tenant),
     .lookup_rsp_valid    (ft_evt.lookup_rsp_valid),
-    .rekey_rsp_valid     (ft_evt.rekey_rsp_valid)
+    .rekey_rsp_valid     (ft_evt.rekey_rsp_valid),
+    .refill_post         (refill_post),
+    .refill_post_tenant  (refill_request.tenant),
+    .refill_room         (refill_room),
+    .refill_valid        (u_refill.valid_q),
+    .refill_filled       (u_refill.filled_q),
+    .refill_fill         (state_q == SQ_DC_TENANT),
+    .refill_entry        (u_refill.entry_q),
+    .result_done         (result_done),
+    .record_tenant       (tenant_q),
+    .result_tenant       (result_q.tenant),
+    .decision_wait       (decision_wait),
+    .refill_port_wait    (refill_port_wait),
+    .refill_key_request  (refill_vt_valid && refill_vt_ready && refill_vt_wait),
+    .refill_key_answer   (vt.rsp_valid && (vt.rsp_ctx == CTX_W'(CTX_REFILL))),
+    .refill_list_request (refill_list_valid && refill_list_ready && refill_list_op == OL_DEQ),
+    .refill_list_answer  (flows.rsp_valid && (flows.rsp_op == OL_DEQ))
 );
 `endif
