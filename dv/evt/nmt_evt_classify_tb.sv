@@ -5,8 +5,11 @@ module nmt_evt_classify_tb;
   import nmt_pkg::*;
   import nmt_sched_pkg::*;
 
-  localparam int unsigned NUM_FLOWS = 64;
-  localparam int unsigned HOT_FLOWS = 6;
+  localparam int unsigned NUM_FLOWS = 256;
+
+  // Flows on both sides of the table row boundaries
+  localparam int unsigned HOT_FLOWS = 8;
+  localparam int unsigned HOT[HOT_FLOWS] = '{0, 1, 2, 31, 32, 33, 63, 64};
   localparam int unsigned CYCLES = 30000;
   localparam int unsigned RESET_AT = 17000;
   localparam int unsigned RESET_CYCLES = 3;
@@ -72,7 +75,6 @@ module nmt_evt_classify_tb;
   bit          added       [NUM_FLOWS];
   bit          backlog     [NUM_FLOWS];
   bit          serving     [NUM_FLOWS];
-  cycle_t      granted_at  [NUM_FLOWS];
   pending_t    pending     [        $];
   int unsigned errors;
   int unsigned checked;
@@ -85,8 +87,7 @@ module nmt_evt_classify_tb;
     for (int unsigned flow = 0; flow < NUM_FLOWS; flow++) begin
       added[flow]   = 1'b0;
       backlog[flow] = 1'b0;
-      serving[flow]    = 1'b0;
-      granted_at[flow] = '0;
+      serving[flow] = 1'b0;
     end
     pending.delete();
   endfunction
@@ -145,7 +146,7 @@ module nmt_evt_classify_tb;
     end else if (draw < 7) begin
       return '1;
     end else if (draw < 70) begin
-      return flow_id_t'($urandom % HOT_FLOWS);
+      return flow_id_t'(HOT[$urandom % HOT_FLOWS]);
     end
     return flow_id_t'($urandom % NUM_FLOWS);
   endfunction
@@ -205,8 +206,13 @@ module nmt_evt_classify_tb;
     drive_idle();
     if (traffic) begin
       if (chance(ADD_RATE)) begin
+        // Half of the adds go to the flows that carry most events
         for (int unsigned flow = 0; flow < NUM_FLOWS; flow++) begin
           if (!added[flow]) candidates.push_back(flow);
+        end
+        if (chance(50)) begin
+          candidates.delete();
+          foreach (HOT[index]) if (!added[HOT[index]]) candidates.push_back(HOT[index]);
         end
         if (candidates.size() != 0) begin
           command_valid             = 1'b1;
@@ -218,23 +224,20 @@ module nmt_evt_classify_tb;
         // Effects other than add leave the event view alone
         command_valid = 1'b1;
         command_op    = CMD_CFG_TENANT;
-        command_flow  = flow_id_t'($urandom % HOT_FLOWS);
+        command_flow  = flow_id_t'(HOT[$urandom % HOT_FLOWS]);
       end
 
       candidates.delete();
-      // A flow is granted again only after its post-grant event, so never
-      // in two consecutive cycles
+      // A grant follows the post-grant event of the one before, which here
+      // may be in the same cycle
       if (chance(GRANT_RATE)) begin
         for (int unsigned flow = 0; flow < NUM_FLOWS; flow++) begin
-          if (backlog[flow] && !serving[flow] && now - granted_at[flow] >= cycle_t'(2)) begin
-            candidates.push_back(flow);
-          end
+          if (backlog[flow] && !serving[flow]) candidates.push_back(flow);
         end
         if (candidates.size() != 0) begin
           grant_valid               = 1'b1;
           grant_flow                = flow_id_t'(candidates[$urandom % candidates.size()]);
           serving[int'(grant_flow)]    = 1'b1;
-          granted_at[int'(grant_flow)] = now;
         end
       end
 

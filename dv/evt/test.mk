@@ -5,7 +5,8 @@ EVT_BUILD  := $(BUILD)/evt
 EVT_VFLAGS := --binary --timing --assert --build-jobs 1 -CFLAGS -O2 \
               --x-assign unique --x-initial unique
 EVT_FILES  := rtl/nmt_pkg.sv rtl/sched/nmt_sched_pkg.sv -f rtl/common/common.f \
-              rtl/sched/nmt_evt_classify.sv dv/evt/nmt_evt_classify_tb.sv
+              rtl/sched/nmt_evt_bits.sv rtl/sched/nmt_evt_classify.sv \
+              dv/evt/nmt_evt_classify_tb.sv
 
 TESTS += test-evt-classify
 .PHONY: test-evt-classify

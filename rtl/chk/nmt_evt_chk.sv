@@ -13,29 +13,28 @@ module nmt_evt_chk
     input logic init_done,
     input logic walk_done,
 
-    input logic                                 evt_valid,
-    input logic                                 evt_ready,
-    input logic                                 event_due,
-    input logic                                 command_taken,
-    input logic     [              COUNT_W-1:0] pending,
-    input logic     [              COUNT_W-1:0] job_free,
-    input logic     [  $clog2(JOB_DEPTH+1)-1:0] job_level,
-    input logic                                 job_empty,
-    input logic                                 job_full,
-    input logic                                 job_push,
-    input logic                                 job_in_ready,
-    input logic                                 job_arriving,
-    input logic     [                ERR_W-1:0] error_event,
-    input logic                                 grant_push,
-    input flow_id_t                             grant_flow,
-    input logic                                 grant_in_ready,
-    input logic     [$clog2(GRANT_DEPTH+1)-1:0] grant_level,
-    input logic                                 grant_full,
-    input logic                                 grant_empty,
-    input logic                                 gnt_valid,
-    input logic                                 gnt_ready,
-    input grant_t                               grant_head,
-    input logic                                 cpl_ready
+    input logic                               evt_valid,
+    input logic                               evt_ready,
+    input logic                               event_due,
+    input logic                               command_taken,
+    input logic   [              COUNT_W-1:0] pending,
+    input logic   [              COUNT_W-1:0] job_free,
+    input logic   [  $clog2(JOB_DEPTH+1)-1:0] job_level,
+    input logic                               job_empty,
+    input logic                               job_full,
+    input logic                               job_push,
+    input logic                               job_in_ready,
+    input logic                               job_arriving,
+    input logic   [                ERR_W-1:0] error_event,
+    input logic                               grant_push,
+    input logic                               grant_in_ready,
+    input logic   [$clog2(GRANT_DEPTH+1)-1:0] grant_level,
+    input logic                               grant_full,
+    input logic                               grant_empty,
+    input logic                               gnt_valid,
+    input logic                               gnt_ready,
+    input grant_t                             grant_head,
+    input logic                               cpl_ready
 );
 
   // --------------------------------------------------------------------------
@@ -93,26 +92,6 @@ module nmt_evt_chk
       error_event
   ) && !(job_push && error_event != '0))
   else $error("one event raised several outcomes %b", error_event);
-
-  // A granted flow leaves service only through a post-grant event, so one
-  // flow is never granted in two consecutive cycles. The grant toggle relies
-  // on it.
-  logic     grant_last_q;
-  flow_id_t grant_last_flow_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      grant_last_q <= 1'b0;
-    end else begin
-      grant_last_q <= grant_push;
-    end
-    grant_last_flow_q <= grant_flow;
-  end
-
-  a_grants_apart :
-  assert property (@(posedge clk) disable iff (!rst_n) grant_push && grant_last_q |->
-      grant_flow != grant_last_flow_q)
-  else $error("flow %0d granted in two consecutive cycles", grant_flow);
 
   // --------------------------------------------------------------------------
   // Grant FIFO and channel
@@ -189,7 +168,6 @@ bind nmt_evt nmt_evt_chk #(
     .job_arriving  (sched.event_arriving),
     .error_event   (event_errors),
     .grant_push    (sched.grant_push),
-    .grant_flow    (sched.grant.flow),
     .grant_in_ready(grant_in_ready),
     .grant_level   (grant_level),
     .grant_full    (grant_full),

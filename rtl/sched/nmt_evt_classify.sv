@@ -34,11 +34,9 @@ module nmt_evt_classify
     output logic       [ERR_W-1:0] error_event
 );
 
-  localparam int unsigned ADDR_W = $clog2(NUM_FLOWS);
   localparam int unsigned SLOT_W = $clog2(N_VIS);
   localparam int unsigned READ_AHEAD = 2;
 
-  typedef logic [ADDR_W-1:0] addr_t;
   typedef logic [SLOT_W-1:0] slot_t;
 
   localparam slot_t LAST_SLOT = slot_t'(N_VIS - 1);
@@ -52,22 +50,58 @@ module nmt_evt_classify
 
   localparam int unsigned BACKLOG_W = $bits(backlog_t);
 
-  typedef struct packed {
-    logic           valid;
-    flow_id_t flow;
-    logic           added;
-  } added_write_t;
+  // Tables are kept in rows of one macro word
+  localparam int unsigned WORD_W = 64;
+  localparam int unsigned BIT_ROWS = NUM_FLOWS / WORD_W;
+  localparam int unsigned BIT_ROW_W = $clog2(BIT_ROWS);
+  localparam int unsigned BIT_COLUMN_W = $clog2(WORD_W);
+  localparam int unsigned PAIR_COLUMNS = WORD_W / BACKLOG_W;
+  localparam int unsigned PAIR_ROWS = NUM_FLOWS / PAIR_COLUMNS;
+  localparam int unsigned PAIR_ROW_W = $clog2(PAIR_ROWS);
+  localparam int unsigned PAIR_COLUMN_W = $clog2(PAIR_COLUMNS);
+
+  typedef logic [WORD_W-1:0] word_t;
+  typedef logic [BIT_ROW_W-1:0] bit_row_t;
+  typedef logic [BIT_COLUMN_W-1:0] bit_column_t;
+  typedef logic [PAIR_ROW_W-1:0] pair_row_t;
+  typedef logic [PAIR_COLUMN_W-1:0] pair_column_t;
+
+  if (NUM_FLOWS % WORD_W != 0 || NUM_FLOWS < 2 * WORD_W) begin : g_size_check
+    $error(
+        "nmt_evt_classify: NUM_FLOWS must be a multiple of %0d, at least %0d", WORD_W, 2 * WORD_W
+    );
+  end
 
   typedef struct packed {
     logic           valid;
     flow_id_t flow;
-    backlog_t       state;
-  } backlog_write_t;
+  } update_t;
 
   typedef struct packed {
-    logic           valid;
-    flow_id_t flow;
-  } grant_write_t;
+    logic      valid;
+    pair_row_t row;
+    word_t     word;
+  } row_write_t;
+
+  function automatic bit_row_t bit_row(input flow_id_t flow);
+    return bit_row_t'(flow >> BIT_COLUMN_W);
+  endfunction
+
+  function automatic pair_row_t pair_row(input flow_id_t flow);
+    return pair_row_t'(flow >> PAIR_COLUMN_W);
+  endfunction
+
+  function automatic logic bit_of(input word_t word, input bit_column_t column);
+    return word[column];
+  endfunction
+
+  function automatic backlog_t pair_of(input word_t word, input pair_column_t column);
+    return word[column*BACKLOG_W+:BACKLOG_W];
+  endfunction
+
+  function automatic logic hit(input update_t update, input flow_id_t flow);
+    return update.valid && update.flow == flow;
+  endfunction
 
   function automatic logic len_ok(input len_t len);
     return (len >= len_t'(LEN_MIN)) && (len <= len_t'(LEN_MAX));
@@ -89,16 +123,16 @@ module nmt_evt_classify
   // --------------------------------------------------------------------------
   // Initialization walk
   // --------------------------------------------------------------------------
-  logic  walking_q;
-  addr_t walk_addr_q;
+  logic      walking_q;
+  pair_row_t walk_row_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      walking_q   <= 1'b1;
-      walk_addr_q <= '0;
+      walking_q  <= 1'b1;
+      walk_row_q <= '0;
     end else if (walking_q) begin
-      walk_addr_q <= walk_addr_q + addr_t'(1);
-      if (walk_addr_q == addr_t'(NUM_FLOWS - 1)) begin
+      walk_row_q <= walk_row_q + pair_row_t'(1);
+      if (walk_row_q == pair_row_t'(PAIR_ROWS - 1)) begin
         walking_q <= 1'b0;
       end
     end
@@ -136,135 +170,126 @@ module nmt_evt_classify
   event_t read_event;
   logic   read_valid;
   logic   read_in_range;
-  addr_t  read_addr;
 
   assign read_slot     = (slot_q >= WRAP_SLOT) ? slot_q - WRAP_SLOT : slot_q + slot_t'(READ_AHEAD);
   assign read_valid    = ring_valid_q[read_slot];
   assign read_event    = ring_event_q[read_slot];
   assign read_in_range = in_range(read_event.flow);
-  assign read_addr     = addr_t'(read_event.flow);
 
   // --------------------------------------------------------------------------
   // Writers
   // --------------------------------------------------------------------------
   // Each table has one writer. The service state is the parity of grants
   // against the parity of post-grant events, so grants and events never
-  // share a write port.
-  added_write_t   command_now;
-  added_write_t   command_last_q;
-  backlog_write_t event_now;
-  backlog_write_t event_last_q;
-  grant_write_t   grant_now;
-  grant_write_t   grant_last_q;
-  grant_write_t   grant_older_q;
+  // share a write port. Commands and grants land in their tables one cycle
+  // late, so the last two of each are forwarded at every stage.
+  update_t    command_now;
+  update_t    command_last_q;
+  update_t    command_older_q;
+  update_t    grant_now;
+  update_t    grant_last_q;
+  update_t    grant_older_q;
+  row_write_t event_now;
+  row_write_t event_last_q;
 
   assign command_now.valid = command_valid && (command_op == CMD_ADD_FLOW);
   assign command_now.flow  = command_flow;
-  assign command_now.added = 1'b1;
   assign grant_now.valid   = grant_valid;
   assign grant_now.flow    = grant_flow;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      command_last_q.valid <= 1'b0;
-      event_last_q.valid   <= 1'b0;
-      grant_last_q.valid   <= 1'b0;
-      grant_older_q.valid  <= 1'b0;
+      command_last_q.valid  <= 1'b0;
+      command_older_q.valid <= 1'b0;
+      grant_last_q.valid    <= 1'b0;
+      grant_older_q.valid   <= 1'b0;
+      event_last_q.valid    <= 1'b0;
     end else begin
-      command_last_q.valid <= command_now.valid;
-      event_last_q.valid   <= event_now.valid;
-      grant_last_q.valid   <= grant_now.valid;
-      grant_older_q.valid  <= grant_last_q.valid;
+      command_last_q.valid  <= command_now.valid;
+      command_older_q.valid <= command_last_q.valid;
+      grant_last_q.valid    <= grant_now.valid;
+      grant_older_q.valid   <= grant_last_q.valid;
+      event_last_q.valid    <= event_now.valid;
     end
   end
 
   always_ff @(posedge clk) begin
     command_last_q.flow  <= command_now.flow;
-    command_last_q.added <= command_now.added;
-    event_last_q.flow    <= event_now.flow;
-    event_last_q.state   <= event_now.state;
+    command_older_q.flow <= command_last_q.flow;
     grant_last_q.flow    <= grant_now.flow;
     grant_older_q.flow   <= grant_last_q.flow;
+    event_last_q.row     <= event_now.row;
+    event_last_q.word    <= event_now.word;
   end
 
   // --------------------------------------------------------------------------
   // Flow tables
   // --------------------------------------------------------------------------
-  logic     added_rd_data;
-  backlog_t backlog_rd_data;
-  logic     granted_rd_data;
-  logic     granted_copy_data;
-  logic     table_rd_en;
-  logic     granted_wr_data;
+  logic  table_rd_en;
+  word_t added_rd_data;
+  word_t granted_rd_data;
+  word_t backlog_rd_data;
 
-  assign table_rd_en     = read_valid && read_in_range && walk_done;
-  assign granted_wr_data = walking_q ? 1'b0 : !granted_copy_data;
+  assign table_rd_en = read_valid && read_in_range && walk_done;
 
-  nmt_ram_1r1w #(
-      .WIDTH(1),
-      .DEPTH(NUM_FLOWS)
+  nmt_evt_bits #(
+      .NUM_FLOWS(NUM_FLOWS),
+      .TOGGLE   (1'b0),
+      .ROW_W    (WORD_W)
   ) u_added (
-      .clk    (clk),
-      .rd_en  (table_rd_en),
-      .rd_addr(read_addr),
-      .rd_data(added_rd_data),
-      .wr_en  (walking_q || command_now.valid),
-      .wr_addr(walking_q ? walk_addr_q : addr_t'(command_now.flow)),
-      .wr_data(!walking_q && command_now.added)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .walking     (walking_q),
+      .walk_row    (bit_row_t'(walk_row_q)),
+      .update_valid(command_now.valid),
+      .update_flow (command_now.flow),
+      .rd_en       (table_rd_en),
+      .rd_row      (bit_row(read_event.flow)),
+      .rd_data     (added_rd_data)
   );
 
+  nmt_evt_bits #(
+      .NUM_FLOWS(NUM_FLOWS),
+      .TOGGLE   (1'b1),
+      .ROW_W    (WORD_W)
+  ) u_granted (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .walking     (walking_q),
+      .walk_row    (bit_row_t'(walk_row_q)),
+      .update_valid(grant_now.valid),
+      .update_flow (grant_now.flow),
+      .rd_en       (table_rd_en),
+      .rd_row      (bit_row(read_event.flow)),
+      .rd_data     (granted_rd_data)
+  );
+
+  // The event side writes back the row it read for its own event.
   nmt_ram_1r1w #(
-      .WIDTH(BACKLOG_W),
-      .DEPTH(NUM_FLOWS)
+      .WIDTH(WORD_W),
+      .DEPTH(PAIR_ROWS)
   ) u_backlog (
       .clk    (clk),
       .rd_en  (table_rd_en),
-      .rd_addr(read_addr),
+      .rd_addr(pair_row(read_event.flow)),
       .rd_data(backlog_rd_data),
       .wr_en  (walking_q || event_now.valid),
-      .wr_addr(walking_q ? walk_addr_q : addr_t'(event_now.flow)),
-      .wr_data(walking_q ? '0 : event_now.state)
-  );
-
-  // A grant toggles its bit one cycle after its push, from a copy of the
-  // table that only the grant side reads.
-  nmt_ram_1r1w #(
-      .WIDTH(1),
-      .DEPTH(NUM_FLOWS)
-  ) u_granted (
-      .clk    (clk),
-      .rd_en  (table_rd_en),
-      .rd_addr(read_addr),
-      .rd_data(granted_rd_data),
-      .wr_en  (walking_q || grant_last_q.valid),
-      .wr_addr(walking_q ? walk_addr_q : addr_t'(grant_last_q.flow)),
-      .wr_data(granted_wr_data)
-  );
-
-  nmt_ram_1r1w #(
-      .WIDTH(1),
-      .DEPTH(NUM_FLOWS)
-  ) u_granted_copy (
-      .clk    (clk),
-      .rd_en  (grant_now.valid),
-      .rd_addr(addr_t'(grant_now.flow)),
-      .rd_data(granted_copy_data),
-      .wr_en  (walking_q || grant_last_q.valid),
-      .wr_addr(walking_q ? walk_addr_q : addr_t'(grant_last_q.flow)),
-      .wr_data(granted_wr_data)
+      .wr_addr(walking_q ? walk_row_q : event_now.row),
+      .wr_data(walking_q ? '0 : event_now.word)
   );
 
   // --------------------------------------------------------------------------
   // Fetch stage, one cycle before visibility
   // --------------------------------------------------------------------------
-  // A read misses the writes of its own cycle, and a grant toggles its bit
-  // one cycle after the push, so the last two pushes are forwarded here.
+  // A read misses the writes of its own cycle and the command and grant
+  // updates of the cycle before.
   logic     fetch_valid_q;
   logic     fetch_in_range_q;
   event_t   fetch_event_q;
   flow_id_t fetch_flow;
   logic     fetch_added;
-  backlog_t fetch_state;
+  word_t    fetch_word;
+  logic     fetch_backlog;
   logic     fetch_granted;
   logic     fetch_coalesced;
 
@@ -284,18 +309,17 @@ module nmt_evt_classify
   assign fetch_flow = fetch_event_q.flow;
 
   always_comb begin
-    fetch_added = added_rd_data;
-    if (command_last_q.valid && command_last_q.flow == fetch_flow) begin
-      fetch_added = command_last_q.added;
-    end
+    fetch_added = bit_of(added_rd_data, bit_column_t'(fetch_flow)) ||
+        hit(command_last_q, fetch_flow) || hit(command_older_q, fetch_flow);
 
-    fetch_state = backlog_rd_data;
-    if (event_last_q.valid && event_last_q.flow == fetch_flow) begin
-      fetch_state = event_last_q.state;
+    fetch_word = backlog_rd_data;
+    if (event_last_q.valid && event_last_q.row == pair_row(fetch_flow)) begin
+      fetch_word = event_last_q.word;
     end
+    fetch_backlog = pair_of(fetch_word, pair_column_t'(fetch_flow)).backlog;
 
-    fetch_granted = granted_rd_data ^ (grant_last_q.valid && grant_last_q.flow == fetch_flow) ^
-        (grant_older_q.valid && grant_older_q.flow == fetch_flow);
+    fetch_granted = bit_of(granted_rd_data, bit_column_t'(fetch_flow)) ^
+        hit(grant_last_q, fetch_flow) ^ hit(grant_older_q, fetch_flow);
   end
 
   // --------------------------------------------------------------------------
@@ -305,10 +329,11 @@ module nmt_evt_classify
   logic     check_in_range_q;
   event_t   check_event_q;
   logic     check_added_q;
-  backlog_t check_state_q;
+  word_t    check_word_q;
   logic     check_granted_q;
   flow_id_t check_flow;
   logic     check_added;
+  word_t    check_word;
   backlog_t check_state;
   logic     check_granted;
   logic     check_post_grant;
@@ -327,29 +352,23 @@ module nmt_evt_classify
     check_event_q    <= fetch_event_q;
     check_in_range_q <= fetch_in_range_q;
     check_added_q    <= fetch_added;
-    check_state_q    <= fetch_state;
+    check_word_q     <= fetch_word;
     check_granted_q  <= fetch_granted;
   end
 
   assign check_flow = check_event_q.flow;
 
-  // Writes of the cycle before and of this cycle, commands and grants first
+  // Updates of the cycle before and of this cycle, commands and grants first
   always_comb begin
-    check_added = check_added_q;
-    if (command_last_q.valid && command_last_q.flow == check_flow) begin
-      check_added = command_last_q.added;
-    end
-    if (command_now.valid && command_now.flow == check_flow) begin
-      check_added = command_now.added;
-    end
+    check_added = check_added_q || hit(command_last_q, check_flow) || hit(command_now, check_flow);
 
-    check_state = check_state_q;
-    if (event_last_q.valid && event_last_q.flow == check_flow) begin
-      check_state = event_last_q.state;
+    check_word  = check_word_q;
+    if (event_last_q.valid && event_last_q.row == pair_row(check_flow)) begin
+      check_word = event_last_q.word;
     end
+    check_state   = pair_of(check_word, pair_column_t'(check_flow));
 
-    check_granted = check_granted_q ^ (grant_last_q.valid && grant_last_q.flow == check_flow) ^
-        (grant_now.valid && grant_now.flow == check_flow);
+    check_granted = check_granted_q ^ hit(grant_last_q, check_flow) ^ hit(grant_now, check_flow);
   end
 
   assign check_post_grant = check_event_q.flags[EVT_FLAG_POST_GRANT];
@@ -389,11 +408,15 @@ module nmt_evt_classify
     end
   end
 
-  assign event_now.valid = job_push;
-  assign event_now.state = state_d;
-  assign event_now.flow  = check_flow;
-  assign due_valid       = check_valid_q;
-  assign error_event     = error_d;
+  always_comb begin
+    event_now.valid                                                 = job_push;
+    event_now.row                                                   = pair_row(check_flow);
+    event_now.word                                                  = check_word;
+    event_now.word[pair_column_t'(check_flow)*BACKLOG_W+:BACKLOG_W] = state_d;
+  end
+
+  assign due_valid   = check_valid_q;
+  assign error_event = error_d;
 
   always_comb begin
     job.kind = kind;
@@ -412,7 +435,7 @@ module nmt_evt_classify
   logic job_arriving_q;
 
   assign fetch_coalesced = !fetch_event_q.flags[EVT_FLAG_POST_GRANT] && fetch_added &&
-      fetch_state.backlog && !(check_valid_q && check_flow == fetch_flow);
+      fetch_backlog && !(check_valid_q && check_flow == fetch_flow);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -2,6 +2,7 @@ rtl/sched/nmt_sched_pkg.sv
 rtl/if/nmt_evt_if.sv
 rtl/if/nmt_ctl_if.sv
 rtl/sched/nmt_sched_regs.sv
+rtl/sched/nmt_evt_bits.sv
 rtl/sched/nmt_evt_classify.sv
 rtl/sched/nmt_evt.sv
 rtl/sched/nmt_sched.sv
