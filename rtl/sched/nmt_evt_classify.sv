@@ -289,7 +289,10 @@ module nmt_evt_classify
   flow_id_t fetch_flow;
   logic     fetch_added;
   word_t    fetch_word;
-  logic     fetch_backlog;
+  // Only the backlog bit of the fetched state serves the job warning.
+  /* verilator lint_off UNUSEDSIGNAL */
+  backlog_t fetch_state;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic     fetch_granted;
   logic     fetch_coalesced;
 
@@ -316,7 +319,7 @@ module nmt_evt_classify
     if (event_last_q.valid && event_last_q.row == pair_row(fetch_flow)) begin
       fetch_word = event_last_q.word;
     end
-    fetch_backlog = pair_of(fetch_word, pair_column_t'(fetch_flow)).backlog;
+    fetch_state = pair_of(fetch_word, pair_column_t'(fetch_flow));
 
     fetch_granted = bit_of(granted_rd_data, bit_column_t'(fetch_flow)) ^
         hit(grant_last_q, fetch_flow) ^ hit(grant_older_q, fetch_flow);
@@ -435,7 +438,7 @@ module nmt_evt_classify
   logic job_arriving_q;
 
   assign fetch_coalesced = !fetch_event_q.flags[EVT_FLAG_POST_GRANT] && fetch_added &&
-      fetch_backlog && !(check_valid_q && check_flow == fetch_flow);
+      fetch_state.backlog && !(check_valid_q && check_flow == fetch_flow);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
