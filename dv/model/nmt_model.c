@@ -1573,6 +1573,7 @@ int nmt_model_init(uint32_t flows, uint32_t tenants) {
   for (uint32_t k = 0; k < NMT_CLASSES; k++) {
     model.cls[k].enabled = 1;
     model.cls[k].limit = NMT_INFLIGHT_MAX;
+    model.cls[k].sigma = 1u << SIGMA_FRAC;
     model.cls[k].tenant_first = NONE;
   }
   model.block_enabled = 1;
@@ -2292,6 +2293,7 @@ int nmt_model_final(long long cycle) {
                (unsigned long long)QUEUE_LEFT(board.doorbells));
   drain(1);
   if (last > model.cycle + 1) nmt_model_run(last - 1);
+  compare_commands();
 
   if (model.possible_since != UINT64_MAX)
     board_fail("the model has a decision to make from cycle %llu that never came",
