@@ -23,6 +23,7 @@ module nmt_root_harness
 
     // Scheduler side
     input  logic      [CLASSES-1:0] class_listed,
+    output logic      [CLASSES-1:0] class_open,
     output logic      [CLASSES-1:0] class_ready,
     output logic                    take_valid,
     output class_id_t               take_class,
@@ -55,6 +56,7 @@ module nmt_root_harness
   assign root_bus.cpl_bytes            = cpl_bytes;
   assign xoff_seen                     = root_bus.xoff_seen;
   assign cpl_underflow                 = root_bus.cpl_underflow;
+  assign class_open                    = root_bus.class_open;
   assign class_ready                   = root_bus.class_ready;
   assign take_valid                    = root_bus.take_valid;
   assign take_class                    = root_bus.take_class;

@@ -740,13 +740,17 @@ module nmt_ctl
   );
 
   nmt_ctl_alarm u_alarm (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .class_ready(root.class_ready),
-      .dec_valid  (root.dec_valid),
-      .dec_class  (root.take_class),
-      .age_limit  (age_limit_seen),
-      .alarm      (csr.class_alarm)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .class_open   (root.class_open),
+      .class_ready  (root.class_ready),
+      .dec_valid    (root.dec_valid),
+      .listing_valid(ctl.listing_valid),
+      .listing_class(ctl.listing_class),
+      .listing_lag  (ctl.listing_lag),
+      .dec_class    (root.take_class),
+      .age_limit    (age_limit_seen),
+      .alarm        (csr.class_alarm)
   );
 
 endmodule

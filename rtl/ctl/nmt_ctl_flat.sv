@@ -43,10 +43,14 @@ module nmt_ctl_flat
     output inv_rate_t                 apply_pace_inv_rate,
     input  logic                      sched_init_done,
 
-    // Root
+    // Root and late class listings
+    input logic      [CLASSES-1:0] class_open,
     input logic      [CLASSES-1:0] class_ready,
     input class_id_t               take_class,
     input logic                    dec_valid,
+    input logic                    listing_valid,
+    input class_id_t               listing_class,
+    input logic      [       31:0] listing_lag,
 
     output logic             init_done,
     output logic [ERR_W-1:0] error_event
@@ -90,8 +94,12 @@ module nmt_ctl_flat
   assign apply_burst             = ctl_bus.apply_burst;
   assign apply_pace_inv_rate     = ctl_bus.apply_pace_inv_rate;
   assign ctl_bus.sched_init_done = sched_init_done;
+  assign ctl_bus.listing_valid   = listing_valid;
+  assign ctl_bus.listing_class   = listing_class;
+  assign ctl_bus.listing_lag     = listing_lag;
 
   // Root
+  assign root_bus.class_open     = class_open;
   assign root_bus.class_ready    = class_ready;
   assign root_bus.take_class     = take_class;
   assign root_bus.dec_valid      = dec_valid;

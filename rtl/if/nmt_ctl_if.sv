@@ -18,6 +18,12 @@ interface nmt_ctl_if;
   logic        [BURST_W-1:0] apply_burst;
   inv_rate_t                 apply_pace_inv_rate;
 
+  // Class listed by the sequencer after its logical listing cycle, with the
+  // cycles since that one
+  logic                      listing_valid;
+  class_id_t                 listing_class;
+  logic        [       31:0] listing_lag;
+
   // Scheduler walk finished
   logic                      sched_init_done;
 
@@ -34,6 +40,9 @@ interface nmt_ctl_if;
       output apply_inv_rate,
       output apply_burst,
       output apply_pace_inv_rate,
+      input listing_valid,
+      input listing_class,
+      input listing_lag,
       input sched_init_done
   );
 
@@ -50,6 +59,9 @@ interface nmt_ctl_if;
       input apply_inv_rate,
       input apply_burst,
       input apply_pace_inv_rate,
+      output listing_valid,
+      output listing_class,
+      output listing_lag,
       output sched_init_done
   );
 
@@ -66,6 +78,9 @@ interface nmt_ctl_if;
       input apply_inv_rate,
       input apply_burst,
       input apply_pace_inv_rate,
+      input listing_valid,
+      input listing_class,
+      input listing_lag,
       input sched_init_done
   );
 

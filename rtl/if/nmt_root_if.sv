@@ -22,6 +22,7 @@ interface nmt_root_if;
 
   // Class offer, decision and its charge
   logic      [    CLASSES-1:0] class_listed;
+  logic      [    CLASSES-1:0] class_open;
   logic      [    CLASSES-1:0] class_ready;
   logic                        take_valid;
   class_id_t                   take_class;
@@ -46,6 +47,7 @@ interface nmt_root_if;
       output xoff_seen,
       output cpl_underflow,
       input class_listed,
+      output class_open,
       output class_ready,
       output take_valid,
       output take_class,
@@ -68,7 +70,7 @@ interface nmt_root_if;
 
   modport evt(output cpl_valid, output cpl_class, output cpl_bytes);
 
-  modport ctl(input class_ready, input take_class, input dec_valid);
+  modport ctl(input class_open, input class_ready, input take_class, input dec_valid);
 
   modport regs(
       output enable,
@@ -95,6 +97,7 @@ interface nmt_root_if;
       input xoff_seen,
       input cpl_underflow,
       input class_listed,
+      input class_open,
       input class_ready,
       input take_valid,
       input take_class,

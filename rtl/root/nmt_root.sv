@@ -149,9 +149,11 @@ module nmt_root
   // --------------------------------------------------------------------------
   // Class choice
   // --------------------------------------------------------------------------
+  logic [CLASSES-1:0] open;
   logic [CLASSES-1:0] ready;
 
-  assign ready = gate_q & ~xoff_seen_q & (~shape_q | ~negative) & below_limit & root.class_listed;
+  assign open  = gate_q & ~xoff_seen_q & (~shape_q | ~negative) & below_limit;
+  assign ready = open & root.class_listed;
 
   always_comb begin
     root.take_class = '0;
@@ -164,5 +166,6 @@ module nmt_root
 
   assign root.take_valid  = rst_n && |ready;
   assign root.class_ready = rst_n ? ready : '0;
+  assign root.class_open  = rst_n ? open : '0;
 
 endmodule

@@ -1146,6 +1146,13 @@ module nmt_sched
     assign root.class_listed[index] = class_count_q[index] != '0;
   end
 
+  // First tenant of a class listed, with the cycles since its logical
+  // listing, so that the starvation age can start there
+  assign ctl.listing_valid = init_done && (state_q == SQ_ACT_PUSH) && tenants.dec_ready &&
+      (class_count_q[record_q.cls] == '0);
+  assign ctl.listing_class = record_q.cls;
+  assign ctl.listing_lag = now_q - job_time_q + cycle_t'(1);
+
   // --------------------------------------------------------------------------
   // Checker views
   // --------------------------------------------------------------------------
