@@ -187,6 +187,11 @@ module nmt_top
       .rst_n(rst_n)
   );
 
+  nmt_release_if release_bus (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
   // --------------------------------------------------------------------------
   // Events, grants and completions
   // --------------------------------------------------------------------------
@@ -242,6 +247,7 @@ module nmt_top
       .sh         (shaper_bus.client),
       .flows      (flow_list.client),
       .tenants    (tenant_list.client),
+      .rel        (release_bus.client),
       .init_done  (sched_init_done),
       .grant      (csr_bus.grant),
       .grant_class(csr_bus.grant_class),
@@ -264,7 +270,8 @@ module nmt_top
       .init_done(flowtab_init_done)
   );
 
-  // The release list is not in the top, so its flow table port stays idle.
+  // The scheduler writes the state of released flows through its event port,
+  // so the release port of the flow table stays idle.
   assign ft_rel_bus.release_valid  = 1'b0;
   assign ft_rel_bus.release_flow   = '0;
   assign ft_rel_bus.release_status = '0;
@@ -310,6 +317,13 @@ module nmt_top
       .bus  (tenant_list.engine)
   );
 
+  nmt_release #(
+      .NUM_FLOWS  (NUM_FLOWS),
+      .NUM_TENANTS(NUM_TENANTS)
+  ) u_release (
+      .bus(release_bus.unit)
+  );
+
   // --------------------------------------------------------------------------
   // Commands
   // --------------------------------------------------------------------------
@@ -331,9 +345,11 @@ module nmt_top
   // --------------------------------------------------------------------------
   // Status, errors and performance events
   // --------------------------------------------------------------------------
-  assign csr_bus.init_done  = init_done;
-  assign csr_bus.replay     = {1'b0, tenant_list.perf_replay, flow_list.perf_replay};
-  assign csr_bus.bank_stall = {1'b0, tenant_list.perf_bank_stall, flow_list.perf_bank_stall};
+  assign csr_bus.init_done = init_done;
+  assign csr_bus.replay = {release_bus.perf_replay, tenant_list.perf_replay, flow_list.perf_replay};
+  assign csr_bus.bank_stall = {
+    release_bus.perf_bank_stall, tenant_list.perf_bank_stall, flow_list.perf_bank_stall
+  };
 
   always_comb begin
     csr_bus.error_event                    = evt_errors | ctl_errors;

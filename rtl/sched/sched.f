@@ -5,4 +5,5 @@ rtl/sched/nmt_sched_regs.sv
 rtl/sched/nmt_evt_bits.sv
 rtl/sched/nmt_evt_classify.sv
 rtl/sched/nmt_evt.sv
+rtl/sched/nmt_sched_release_time.sv
 rtl/sched/nmt_sched.sv
