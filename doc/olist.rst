@@ -409,8 +409,12 @@ younger operation on the parent treats both as dirty.
 The held entry keeps the ids that operations in flight move between
 sublists (the pushed entry, a spilled tail and a borrowed entry, at most two
 per operation) with their new pointers, from the end of the mover's N
-stage until its location writes. EXTRACT looks its id up there in P and
-takes the newest pointer found, and otherwise the location table. A mover
+stage until three cycles after its location writes in X. The location
+table is read in H, three cycles before P, so an EXTRACT that read the
+table just before the write still finds the id in the held entry in its P
+stage. EXTRACT looks its id up there in P and takes the newest pointer
+found, and otherwise the location table. A held entry therefore keeps the
+moved ids of at most five operations, ten ids. A mover
 two cycles ahead ends its N after that P, so an EXTRACT whose sublist is
 dirty by that operation also compares its id against both rows of the
 mover, which costs only the id compares. EXTRACT never writes the location
@@ -453,10 +457,25 @@ minimum rises is placed again by its new key when that stays below the
 largest kept key. The kept set therefore loses at most one valid entry per
 slot and is refilled within three slots.
 
-The clamp candidates of a decision are every dirty sublist and the first
-clean sublist of the kept set. A dirty sublist contributes the first key of
-its forwarded sorted key array. The clamp key m is the smallest of the
-candidates' minimums, the pushed entry's key and the pending key, with
+The clamp candidates of a decision are the first clean sublist of the
+kept set and the dirty sublists that can hold the parent's minimum. A
+removal only raises a sublist's minimum, so P bounds the minimum of a
+dirty sublist from below by the smallest of the stale minimums of every
+sublist that the marking operation changes and the key that it pushes. A
+dirty sublist whose bound follows the first clean kept key is not a clamp
+candidate. Only a sublist that receives an entry from an operation in
+flight (a push, a spill or a borrow) can pass this test, which keeps the
+clamp lanes of the class stream within ``LANES`` in the common case, and
+a decision with more candidates waits in P like any other. A dirty clamp
+candidate contributes the first key of its forwarded sorted key array.
+
+No clamp lane is read when a clean sublist is eligible under the request
+key, because the parent's minimum then precedes the key and the clamped
+key equals it. A PUSH_DEQ therefore reads at most two clean rows from the
+RAM besides neighbours: its push target, and either its first clean
+eligible sublist or its clean clamp candidate.
+
+The clamp key m is the smallest of the candidates' minimums, the pushed entry's key and the pending key, with
 ties to the earlier chain position. Every decision compares its first
 eligible sublist and the clamp candidates in L and chooses in N: the
 eligible winner when it exists or when a pending entry is eligible, and
@@ -468,8 +487,8 @@ wait.
 ------------------------
 
 Rows are read in P and R and written in W. At most two lanes of an
-operation are read from the RAM (its first clean lane and a clean clamp
-candidate), and at most two neighbours. P reserves for the operation one
+operation are read from the RAM (section 6.6), and at most two
+neighbours. P reserves for the operation one
 read port per bank in its own cycle and one in R, and the bank write ports
 of W, so that reads and writes of different operations never conflict. A
 third row of one operation in one bank is not read: a neighbour is then
