@@ -43,13 +43,16 @@ module nmt_olist_chk
 
     // Pipeline
     input logic                                                   advance,
+    input logic                                                   finish_en,
+    input logic         [                           PARENT_W-1:0] finish_parent,
+    input logic         [    $clog2(ENTRIES * SLOTS / 2 + 1)-1:0] finish_total,
     input logic                                                   walk_active,
     input logic                                                   desc_wr_en,
     input logic         [$clog2((PARENTS < 2) ? 2 : PARENTS)-1:0] desc_wr_addr,
     input logic         [                             DESC_W-1:0] desc_wr_data,
     input logic         [                              BANKS-1:0] bank_wr_en,
-    input logic         [                         ROW_ADDR_W-1:0] bank_wr_addr[BANKS],
-    input olist_entry_t [                            ENTRIES-1:0] bank_wr_data[BANKS]
+    input logic         [                         ROW_ADDR_W-1:0] bank_wr_addr [BANKS],
+    input olist_entry_t [                            ENTRIES-1:0] bank_wr_data [BANKS]
 );
 
   localparam int unsigned LIST_MAX = ENTRIES * SLOTS / 2;
@@ -103,8 +106,8 @@ module nmt_olist_chk
       for (int unsigned parent = 0; parent < PARENTS; parent++) begin
         totals_q[parent] <= '0;
       end
-    end else if (desc_wr_en && !walk_active && 32'(desc_wr_addr) < PARENTS) begin
-      totals_q[desc_wr_addr] <= desc.total;
+    end else if (finish_en && 32'(finish_parent) < PARENTS) begin
+      totals_q[$clog2(PARENTS>1?PARENTS : 2)'(finish_parent)] <= finish_total;
     end
   end
 
@@ -397,6 +400,9 @@ bind nmt_olist nmt_olist_chk #(
     .head_parent   (bus.head_parent),
     .init_done     (bus.init_done),
     .advance       (advance),
+    .finish_en     (finish_valid),
+    .finish_parent (pipe[ST_FINISH].parent),
+    .finish_total  (total_after),
     .walk_active   (walk_active_q),
     .desc_wr_en    (desc_wr_en),
     .desc_wr_addr  (desc_wr_addr),

@@ -13,6 +13,7 @@ module nmt_olist
     parameter int unsigned LOC_DEPTH  = 4096,
     parameter bit          DESC_FLOPS = 1'b0,
     parameter int unsigned MNT_SHARE  = 4,
+    parameter int unsigned HELD       = 16,
     parameter int unsigned PARENT_W   = 10,
     // The tag width shares its name with the package's tag width.
     /* verilator lint_off VARHIDDEN */
@@ -48,6 +49,9 @@ module nmt_olist
   if (PARENTS > (1 << PARENT_W)) begin : g_parents_check
     $error("nmt_olist: PARENTS does not fit PARENT_W");
   end
+  if (HELD < 2 || (1 << HELD_W) != HELD) begin : g_held_check
+    $error("nmt_olist: HELD must be a power of two and at least 2");
+  end
 
   // --------------------------------------------------------------------------
   // Pipeline control
@@ -63,6 +67,8 @@ module nmt_olist
   logic  stall_row_read;
   logic  stall_write;
   logic  stall_alloc;
+  logic  plan_hazard;
+  logic  squash;
 
   assign advance = !(stall_row_read || stall_write || stall_alloc);
 
@@ -110,17 +116,18 @@ module nmt_olist
   // --------------------------------------------------------------------------
   // Request arbitration
   // --------------------------------------------------------------------------
-  logic                replay_valid_q;
-  op_t                 replay_q;
-  logic                can_accept;
-  logic                take_dec;
-  logic                take_mnt;
-  logic                held_valid_q;
-  op_t                 held_q;
-  logic                held_busy;
-  logic                issue_held;
-  logic                busy_clear;
-  logic [PARENT_W-1:0] busy_clear_parent;
+  localparam int unsigned REQ_DEPTH = 2;
+
+  logic                       replay_valid_q;
+  op_t                        replay_q;
+  logic                       take_dec;
+  logic                       take_mnt;
+  op_t                        request;
+  op_t                        req_q          [REQ_DEPTH];
+  logic [$clog2(REQ_DEPTH):0] req_count_q;
+  logic                       issue_new;
+  logic                       issue_hist;
+  logic                       issue_replay;
 
   function automatic kind_e kind_of(input olist_op_e op);
     case (op)
@@ -133,81 +140,314 @@ module nmt_olist
     endcase
   endfunction
 
-  assign issue_held = held_valid_q && !held_busy && !replay_valid_q && advance;
-  assign can_accept = rst_n && init_done_q && (!held_valid_q || issue_held);
+  // Requests are accepted at once while few are waiting to pass the plan
+  // stage. Beyond that a request is accepted only while few of the waiting
+  // ones share its parent, because each of those may wait for the one before
+  // it and the response must leave within its time limit. That count is made
+  // one cycle ahead and registered, so ready does not depend on it.
+  localparam int unsigned FAST_LIMIT = 2;
+  localparam int unsigned ACCEPT_LIMIT = 12;
+  localparam int unsigned PARENT_LIMIT = 2;
+  localparam int unsigned COUNT_LIMIT_W = HIST_W + 1;
+  logic [       HIST-1:0] order_used;
+  logic [$bits(op_t)-1:0] order_records [HIST];
+  logic [       HIST_W:0] waiting;
+  logic                   base_room;
+  logic [COUNT_LIMIT_W:0] dec_same;
+  logic [COUNT_LIMIT_W:0] mnt_same;
+  logic [COUNT_LIMIT_W:0] dec_same_q;
+  logic [COUNT_LIMIT_W:0] mnt_same_q;
+  logic                   dec_seen_q;
+  logic                   mnt_seen_q;
+  logic                   last_valid_q;
+  logic [   PARENT_W-1:0] last_parent_q;
+  logic                   dec_enable;
+  logic                   mnt_enable;
+  logic                   pick_mnt;
 
-  nmt_olist_arbiter #(
-      .PARENTS  (PARENTS),
-      .PARENT_W (PARENT_W),
-      .MNT_SHARE(MNT_SHARE)
-  ) u_arbiter (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .dec_valid     (bus.dec_valid),
-      .dec_parent    (bus.dec_parent),
-      .mnt_valid     (bus.mnt_valid),
-      .mnt_parent    (bus.mnt_parent),
-      .enable        (can_accept),
-      .take_dec      (take_dec),
-      .take_mnt      (take_mnt),
-      .held_valid    (held_valid_q),
-      .held_parent   (held_q.parent),
-      .held_busy     (held_busy),
-      .issue         (issue_held),
-      .release_valid (busy_clear),
-      .release_parent(busy_clear_parent)
-  );
+  assign base_room = rst_n && init_done_q && req_count_q < ($clog2(REQ_DEPTH) + 1)'(REQ_DEPTH);
 
-  assign bus.dec_ready         = take_dec;
-  assign bus.mnt_ready         = take_mnt;
-  assign bus.perf_op           = take_dec || take_mnt;
-  assign bus.perf_hazard_stall = rst_n && init_done_q && held_busy;
+  // Only the parent of each record is compared.
+  /* verilator lint_off UNUSEDSIGNAL */
+  always_comb begin
+    op_t record;
+    waiting  = (HIST_W + 1)'(req_count_q);
+    dec_same = '0;
+    mnt_same = '0;
+    for (int unsigned index = 0; index < REQ_DEPTH; index++) begin
+      if (($clog2(REQ_DEPTH) + 1)'(index) < req_count_q) begin
+        dec_same = dec_same + (COUNT_LIMIT_W + 1)'(req_q[index].parent == bus.dec_parent);
+        mnt_same = mnt_same + (COUNT_LIMIT_W + 1)'(req_q[index].parent == bus.mnt_parent);
+      end
+    end
+    for (int unsigned index = 0; index < HIST; index++) begin
+      record = op_t'(order_records[index]);
+      if (order_used[index]) begin
+        waiting  = waiting + (HIST_W + 1)'(1);
+        dec_same = dec_same + (COUNT_LIMIT_W + 1)'(record.parent == bus.dec_parent);
+        mnt_same = mnt_same + (COUNT_LIMIT_W + 1)'(record.parent == bus.mnt_parent);
+      end
+    end
+  end
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  // Accepted request, held until its parent has no operation in flight
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      held_valid_q <= 1'b0;
-    end else if (take_dec || take_mnt) begin
-      held_valid_q <= 1'b1;
-    end else if (issue_held) begin
-      held_valid_q <= 1'b0;
+      dec_seen_q   <= 1'b0;
+      mnt_seen_q   <= 1'b0;
+      last_valid_q <= 1'b0;
+    end else begin
+      dec_seen_q   <= bus.dec_valid && !take_dec;
+      mnt_seen_q   <= bus.mnt_valid && !take_mnt;
+      last_valid_q <= take_dec || take_mnt;
     end
   end
 
   always_ff @(posedge clk) begin
+    dec_same_q    <= dec_same;
+    mnt_same_q    <= mnt_same;
+    last_parent_q <= request.parent;
+  end
+
+  always_comb begin
+    logic [COUNT_LIMIT_W:0] dec_count;
+    logic [COUNT_LIMIT_W:0] mnt_count;
+    logic                   open;
+    dec_count = dec_same_q + (COUNT_LIMIT_W + 1)'(last_valid_q && last_parent_q == bus.dec_parent);
+    mnt_count = mnt_same_q + (COUNT_LIMIT_W + 1)'(last_valid_q && last_parent_q == bus.mnt_parent);
+    open = waiting < (HIST_W + 1)'(ACCEPT_LIMIT);
+    dec_enable = base_room && (waiting < (HIST_W + 1)'(FAST_LIMIT) ||
+        (open && dec_seen_q && dec_count < (COUNT_LIMIT_W + 1)'(PARENT_LIMIT)));
+    mnt_enable = base_room && (waiting < (HIST_W + 1)'(FAST_LIMIT) ||
+        (open && mnt_seen_q && mnt_count < (COUNT_LIMIT_W + 1)'(PARENT_LIMIT)));
+  end
+
+  nmt_olist_arbiter #(
+      .MNT_SHARE(MNT_SHARE)
+  ) u_arbiter (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .dec_valid(bus.dec_valid),
+      .mnt_valid(bus.mnt_valid),
+      .pick_mnt (pick_mnt),
+      .enable   (pick_mnt ? mnt_enable : dec_enable),
+      .take_dec (take_dec),
+      .take_mnt (take_mnt)
+  );
+
+  assign bus.dec_ready = take_dec;
+  assign bus.mnt_ready = take_mnt;
+  assign bus.perf_op   = take_dec || take_mnt;
+
+  always_comb begin
+    request = '0;
+    if (take_mnt) begin
+      request.kind   = kind_of(bus.mnt_op);
+      request.op     = bus.mnt_op;
+      request.parent = bus.mnt_parent;
+      request.tag    = bus.mnt_tag;
+      request.entry  = bus.mnt_entry;
+      request.key    = bus.mnt_key;
+    end else begin
+      request.kind          = kind_of(bus.dec_op);
+      request.op            = bus.dec_op;
+      request.parent        = bus.dec_parent;
+      request.tag           = bus.dec_tag;
+      request.entry         = bus.dec_entry;
+      request.key           = bus.dec_key;
+      request.pend_valid    = bus.dec_pend_valid;
+      request.pend_eligible = bus.dec_pend_eligible;
+      request.pend_key      = bus.dec_pend_key;
+    end
+  end
+
+  // Accepted requests in order
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      req_count_q <= '0;
+    end else begin
+      req_count_q <= req_count_q + ($clog2(REQ_DEPTH) + 1)'(take_dec || take_mnt) -
+          ($clog2(REQ_DEPTH) + 1)'(issue_new);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue_new) begin
+      req_q[0] <= req_q[1];
+    end
     if (take_dec || take_mnt) begin
-      held_q <= '0;
-      if (take_mnt) begin
-        held_q.kind   <= kind_of(bus.mnt_op);
-        held_q.op     <= bus.mnt_op;
-        held_q.parent <= bus.mnt_parent;
-        held_q.tag    <= bus.mnt_tag;
-        held_q.entry  <= bus.mnt_entry;
-        held_q.key    <= bus.mnt_key;
+      if (req_count_q == '0 || (req_count_q == ($clog2(REQ_DEPTH) + 1)'(1) && issue_new)) begin
+        req_q[0] <= request;
       end else begin
-        held_q.kind          <= kind_of(bus.dec_op);
-        held_q.op            <= bus.dec_op;
-        held_q.parent        <= bus.dec_parent;
-        held_q.tag           <= bus.dec_tag;
-        held_q.entry         <= bus.dec_entry;
-        held_q.key           <= bus.dec_key;
-        held_q.pend_valid    <= bus.dec_pend_valid;
-        held_q.pend_eligible <= bus.dec_pend_eligible;
-        held_q.pend_key      <= bus.dec_pend_key;
+        req_q[1] <= request;
       end
     end
   end
 
+  // --------------------------------------------------------------------------
+  // Held descriptors
+  // --------------------------------------------------------------------------
+  localparam int unsigned REFS_W = $clog2(STAGES + HIST + REQ_DEPTH + 2);
+
+  logic                          held_hit;
+  held_index_t                   held_hit_index;
+  logic                          held_free;
+  held_index_t                   held_free_index;
+  held_index_t                   take_index;
+  logic                          held_done;
+  logic                          held_update;
+  desc_t                         held_rows       [HELD];
+  desc_t                         desc_land;
+  logic                          held_wb;
+  // Parent numbers past the descriptor depth do not occur.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [   PARENT_W-1:0] held_wb_parent;
+  /* verilator lint_on UNUSEDSIGNAL */
+  desc_t                         held_wb_data;
+  desc_t                         desc_new;
+  logic                          desc_rd_en;
+  logic        [DESC_ADDR_W-1:0] desc_rd_addr;
+  desc_t                         desc_rd_data;
+
+  assign take_index = held_hit ? held_hit_index : held_free_index;
+
+  nmt_olist_held #(
+      .HELD    (HELD),
+      .WIDTH   ($bits(desc_t)),
+      .PARENT_W(PARENT_W),
+      .REFS_W  (REFS_W)
+  ) u_held (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .find_parent (req_q[0].parent),
+      .find_hit    (held_hit),
+      .find_index  (held_hit_index),
+      .free_valid  (held_free),
+      .free_index  (held_free_index),
+      .take        (issue_new),
+      .take_new    (issue_new && !held_hit),
+      .take_index  (take_index),
+      .take_parent (req_q[0].parent),
+      .load_data   (desc_rd_data),
+      .done        (held_done),
+      .done_index  (pipe[ST_FINISH].held),
+      .update      (held_update),
+      .update_index(pipe[ST_FINISH].held),
+      .update_data (desc_new),
+      .rows        (held_rows),
+      .next_index  (pipe[ST_DESC_LAND].held),
+      .next_row    (desc_land),
+      .wb_en       (held_wb),
+      .wb_parent   (held_wb_parent),
+      .wb_data     (held_wb_data)
+  );
+
+  // A parent that is not held is read from the RAM when its first
+  // operation issues, and lands in its entry in the next cycle.
+  assign desc_rd_en   = issue_new && !held_hit;
+  assign desc_rd_addr = DESC_ADDR_W'(req_q[0].parent);
+
+  // --------------------------------------------------------------------------
+  // Issue
+  // --------------------------------------------------------------------------
+  // Operations that have not passed the plan stage are kept by age. A hazard
+  // in the plan stage sends the operation and the younger ones of its parent
+  // in the front stages back to issue, oldest first, while the others go on.
+  // Second passes are not kept, because they never wait.
+  logic                   order_room;
+  logic [     HIST_W-1:0] order_add_slot;
+  logic                   order_pending;
+  logic [     HIST_W-1:0] order_pending_slot;
+  logic [$bits(op_t)-1:0] order_pending_record;
+  logic                   plan_pass;
+  logic [       HIST-1:0] retry;
+
+  assign squash = advance && plan_hazard;
+  assign plan_pass = advance && !plan_hazard && pipe[ST_PLAN].valid &&
+      pipe[ST_PLAN].kind != KIND_INSERT;
+
   always_comb begin
-    issue_op       = replay_valid_q ? replay_q : held_q;
-    issue_op.valid = (replay_valid_q && advance) || issue_held;
+    retry = '0;
+    if (squash) begin
+      retry[pipe[ST_PLAN].order_slot] = 1'b1;
+      for (int unsigned stage = 0; stage < ST_PLAN; stage++) begin
+        if (pipe[stage].valid && pipe[stage].kind != KIND_INSERT &&
+            pipe[stage].held == pipe[ST_PLAN].held) begin
+          retry[pipe[stage].order_slot] = 1'b1;
+        end
+      end
+    end
   end
+
+  // An EXTRACT that has not passed the plan stage may still read the
+  // location of its id, so a later push of that id onto another parent
+  // waits for it.
+  logic id_wait;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  always_comb begin
+    op_t record;
+    id_wait = 1'b0;
+    for (int unsigned index = 0; index < HIST; index++) begin
+      record = op_t'(order_records[index]);
+      if (order_used[index] && record.kind == KIND_EXTRACT &&
+          record.entry.id == req_q[0].entry.id &&
+          (req_q[0].kind == KIND_PUSH || req_q[0].kind == KIND_PUSH_DEQ)) begin
+        id_wait = 1'b1;
+      end
+    end
+  end
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign issue_replay = advance && replay_valid_q;
+  assign issue_hist = advance && !squash && !replay_valid_q && order_pending;
+  assign issue_new    = advance && !squash && !replay_valid_q && !order_pending &&
+      req_count_q != '0 && order_room && (held_hit || held_free) && !id_wait;
+
+  nmt_olist_order #(
+      .DEPTH(HIST),
+      .WIDTH($bits(op_t))
+  ) u_order (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .add           (issue_new),
+      .add_record    (issue_op),
+      .room          (order_room),
+      .add_slot      (order_add_slot),
+      .pending       (order_pending),
+      .pending_slot  (order_pending_slot),
+      .pending_record(order_pending_record),
+      .reissue       (issue_hist),
+      .pass          (plan_pass),
+      .pass_slot     (pipe[ST_PLAN].order_slot),
+      .retry         (retry),
+      .used          (order_used),
+      .records       (order_records)
+  );
+
+  always_comb begin
+    if (replay_valid_q) begin
+      issue_op = replay_q;
+    end else if (order_pending) begin
+      issue_op            = op_t'(order_pending_record);
+      issue_op.order_slot = order_pending_slot;
+    end else begin
+      issue_op            = req_q[0];
+      issue_op.held       = take_index;
+      issue_op.order_slot = order_add_slot;
+    end
+    issue_op.valid = issue_replay || issue_hist || issue_new;
+  end
+
+  // A request waits while earlier operations are issued again, while its
+  // parent has no entry, or while the plan stage drops the front stages.
+  assign bus.perf_hazard_stall = rst_n && init_done_q && (squash ||
+      ((bus.dec_valid || bus.mnt_valid) && !take_dec && !take_mnt) ||
+      (advance && !issue_op.valid && (order_pending || req_count_q != '0)));
 
   // --------------------------------------------------------------------------
   // Pipeline registers
   // --------------------------------------------------------------------------
-  desc_t desc_land;
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int unsigned stage = 0; stage < STAGES; stage++) begin
@@ -217,6 +457,16 @@ module nmt_olist
       pipe[0] <= issue_op;
       for (int unsigned stage = 1; stage < STAGES; stage++) begin
         pipe[stage] <= next_op[stage-1];
+      end
+      // Operations sent back to issue leave the front stages.
+      if (squash) begin
+        pipe[ST_PLAN+1].valid <= 1'b0;
+        for (int unsigned stage = 1; stage <= ST_PLAN; stage++) begin
+          if (next_op[stage-1].kind != KIND_INSERT &&
+              next_op[stage-1].held == pipe[ST_PLAN].held) begin
+            pipe[stage].valid <= 1'b0;
+          end
+        end
       end
     end
   end
@@ -233,56 +483,26 @@ module nmt_olist
   // --------------------------------------------------------------------------
   // Descriptor and location reads
   // --------------------------------------------------------------------------
-  logic                    desc_rd_en;
-  logic  [DESC_ADDR_W-1:0] desc_rd_addr;
-  desc_t                   desc_rd_data;
-  desc_t                   desc_hold_q;
   logic                    desc_wr_en;
   logic  [DESC_ADDR_W-1:0] desc_wr_addr;
   desc_t                   desc_wr_data;
   ptr_t                    loc_land;
-
-  // The read repeats while the stage waits, and lands in the next stage on
-  // the cycle after it moves.
-  assign desc_rd_en   = pipe[ST_DESC_READ].valid;
-  assign desc_rd_addr = DESC_ADDR_W'(pipe[ST_DESC_READ].parent);
-  assign desc_land    = advance_q ? desc_rd_data : desc_hold_q;
-
-  always_ff @(posedge clk) begin
-    desc_hold_q <= desc_land;
-  end
-
-  // The last stage reads the descriptor again. No other operation on the
-  // parent is in flight, so the row is the one the summary stage saw.
-  logic                    finish_rd_en;
-  logic  [DESC_ADDR_W-1:0] finish_rd_addr;
-  desc_t                   finish_rd_data;
-  desc_t                   finish_hold_q;
   desc_t                   finish_desc;
 
-  assign finish_rd_en   = pipe[ST_FINISH-1].valid;
-  assign finish_rd_addr = DESC_ADDR_W'(pipe[ST_FINISH-1].parent);
-  assign finish_desc    = advance_q ? finish_rd_data : finish_hold_q;
-
-  always_ff @(posedge clk) begin
-    finish_hold_q <= finish_desc;
-  end
+  assign finish_desc = held_rows[pipe[ST_FINISH].held];
 
   nmt_olist_desc_store #(
       .WIDTH($bits(desc_t)),
       .DEPTH(DESC_DEPTH),
       .FLOPS(DESC_FLOPS)
   ) u_desc (
-      .clk     (clk),
-      .rd_en   (desc_rd_en && rst_n),
-      .rd_addr (desc_rd_addr),
-      .rd_data (desc_rd_data),
-      .rd2_en  (finish_rd_en && rst_n),
-      .rd2_addr(finish_rd_addr),
-      .rd2_data(finish_rd_data),
-      .wr_en   (desc_wr_en && rst_n),
-      .wr_addr (desc_wr_addr),
-      .wr_data (desc_wr_data)
+      .clk    (clk),
+      .rd_en  (desc_rd_en && rst_n),
+      .rd_addr(desc_rd_addr),
+      .rd_data(desc_rd_data),
+      .wr_en  (desc_wr_en && rst_n),
+      .wr_addr(desc_wr_addr),
+      .wr_data(desc_wr_data)
   );
 
   // The location writes go nowhere in a list without a location table.
@@ -355,6 +575,7 @@ module nmt_olist
       .ENTRIES  (ENTRIES),
       .SLOTS    (SLOTS),
       .LOC_DEPTH(LOC_DEPTH),
+      .HELD     (HELD),
       .PARENT_W (PARENT_W),
       .TAG_W    (TAG_W),
       .HEAD_N   (HEAD_N)
@@ -378,6 +599,34 @@ module nmt_olist
       .compare_out   (compare_next),
       .encode_row_in (pipe[ST_ROW_ENC]),
       .encode_row_out(encode_row_next)
+  );
+
+  // Same-parent hazards
+  logic [SLOTS-1:0] dirty_early;
+  logic             older_early;
+  logic             loc_risk;
+
+  nmt_olist_hazard #(
+      .PARENTS  (PARENTS),
+      .POOL_SIZE(POOL_SIZE),
+      .BANKS    (BANKS),
+      .ENTRIES  (ENTRIES),
+      .SLOTS    (SLOTS),
+      .LOC_DEPTH(LOC_DEPTH),
+      .HELD     (HELD),
+      .PARENT_W (PARENT_W),
+      .TAG_W    (TAG_W),
+      .HEAD_N   (HEAD_N)
+  ) u_hazard (
+      .pipe        (pipe),
+      .replay_valid(replay_valid_q),
+      .replay      (replay_q),
+      .summary_desc(desc_q[0]),
+      .plan_desc   (desc_q[ST_PLAN-ST_SUMMARY]),
+      .dirty_early (dirty_early),
+      .older_early (older_early),
+      .plan_hazard (plan_hazard),
+      .loc_risk    (loc_risk)
   );
 
   // Edit outputs
@@ -409,7 +658,10 @@ module nmt_olist
       next_op[stage] = pipe[stage];
     end
     next_op[ST_DESC_READ].loc_known = loc_known;
+    next_op[ST_DESC_READ].loc_risk  = loc_risk;
     next_op[ST_SUMMARY]             = summary_next;
+    next_op[ST_SUMMARY].dirty_early = dirty_early;
+    next_op[ST_SUMMARY].older_early = older_early;
     next_op[ST_ENCODE]              = encode_next;
     next_op[ST_CHOOSE]              = choose_next;
     next_op[ST_PLAN]                = plan_next;
@@ -782,11 +1034,22 @@ module nmt_olist
   // --------------------------------------------------------------------------
   // The last stage reads only the result fields of the record.
   /* verilator lint_off UNUSEDSIGNAL */
-  op_t   finish;
+  op_t         finish;
   /* verilator lint_on UNUSEDSIGNAL */
-  desc_t desc_new;
+  slot_index_t finish_slot;
 
   assign finish = pipe[ST_FINISH];
+
+  // Earlier operations on the parent may have moved the slots, so the
+  // change is placed by the pointer of its sublist.
+  always_comb begin
+    finish_slot = '0;
+    for (int slot = SLOTS - 1; slot >= 0; slot--) begin
+      if (USED_W'(slot) < finish_desc.used && finish_desc.slot[slot].ptr == finish.ptr_target) begin
+        finish_slot = SLOT_W'(slot);
+      end
+    end
+  end
 
   nmt_olist_desc_update #(
       .POOL_SIZE(POOL_SIZE),
@@ -795,7 +1058,7 @@ module nmt_olist
       .DESC_W   ($bits(desc_t))
   ) u_desc_update (
       .desc_in        (finish_desc),
-      .slot           (finish.slot),
+      .slot           (finish_slot),
       .insert         (finish.insert),
       .remove         (finish.remove),
       .list_empty     (finish.list_empty),
@@ -816,25 +1079,26 @@ module nmt_olist
   logic finish_respond;
   logic finish_change;
 
-  assign finish_valid   = rst_n && finish.valid && advance;
-  assign finish_respond = finish_valid && !finish.again;
-  assign finish_change  = finish.insert || finish.remove || finish.swap;
+  // A PUSH_DEQ whose pushed entry goes in by a second pass answers at once,
+  // unless the second pass may change the first entries or the sublists of
+  // the removal; then it answers at the end of the second pass.
+  assign finish_valid = rst_n && finish.valid && advance;
+  assign finish_respond = finish_valid &&
+      ((finish.kind == KIND_INSERT) ? finish.barrier : (!finish.again || !finish.barrier));
+  assign finish_change = finish.insert || finish.remove || finish.swap;
+  assign held_done = finish_valid && !finish.again;
+  assign held_update = finish_valid && finish_change;
 
   always_comb begin
-    desc_wr_en   = 1'b0;
-    desc_wr_addr = DESC_ADDR_W'(finish.parent);
-    desc_wr_data = desc_new;
+    desc_wr_en   = held_wb;
+    desc_wr_addr = DESC_ADDR_W'(held_wb_parent);
+    desc_wr_data = held_wb_data;
     if (walk_active_q) begin
       desc_wr_en   = 1'b1;
       desc_wr_addr = walk_parent_q;
       desc_wr_data = '0;
-    end else if (finish_valid && finish_change) begin
-      desc_wr_en = 1'b1;
     end
   end
-
-  assign busy_clear        = finish_respond;
-  assign busy_clear_parent = finish.parent;
 
   // Second pass of a PUSH_DEQ whose pushed entry lost: insert it now
   always_ff @(posedge clk) begin
@@ -847,18 +1111,24 @@ module nmt_olist
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      replay_q              <= '0;
-      replay_q.valid        <= 1'b1;
-      replay_q.kind         <= KIND_INSERT;
-      replay_q.op           <= finish.op;
-      replay_q.parent       <= finish.parent;
-      replay_q.tag          <= finish.tag;
-      replay_q.entry        <= finish.entry;
-      replay_q.key          <= finish.key_eff;
-      replay_q.key_eff      <= finish.key_eff;
-      replay_q.result       <= finish.result;
-      replay_q.head_changed <= finish.head_changed;
-      replay_q.head         <= finish.head;
+      replay_q                 <= '0;
+      replay_q.valid           <= 1'b1;
+      replay_q.kind            <= KIND_INSERT;
+      replay_q.op              <= finish.op;
+      replay_q.parent          <= finish.parent;
+      replay_q.tag             <= finish.tag;
+      replay_q.entry           <= finish.entry;
+      replay_q.key             <= finish.key_eff;
+      replay_q.key_eff         <= finish.key_eff;
+      replay_q.result          <= finish.result;
+      replay_q.head_changed    <= finish.head_changed;
+      replay_q.head            <= finish.head;
+      replay_q.held            <= finish.held;
+      replay_q.barrier         <= finish.barrier;
+      replay_q.mark_push       <= finish.mark_push;
+      replay_q.mark_push_right <= finish.mark_push_right;
+      replay_q.ptr_push        <= finish.ptr_push;
+      replay_q.ptr_push_right  <= finish.ptr_push_right;
     end
   end
 

@@ -10,9 +10,6 @@ module nmt_olist_desc_store #(
     input  logic                     rd_en,
     input  logic [$clog2(DEPTH)-1:0] rd_addr,
     output logic [        WIDTH-1:0] rd_data,
-    input  logic                     rd2_en,
-    input  logic [$clog2(DEPTH)-1:0] rd2_addr,
-    output logic [        WIDTH-1:0] rd2_data,
     input  logic                     wr_en,
     input  logic [$clog2(DEPTH)-1:0] wr_addr,
     input  logic [        WIDTH-1:0] wr_data
@@ -33,13 +30,9 @@ module nmt_olist_desc_store #(
       if (rd_en) begin
         rd_data <= rows[rd_addr];
       end
-      if (rd2_en) begin
-        rd2_data <= rows[rd2_addr];
-      end
     end
 
   end else begin : g_ram
-    // Two copies written together give the second read port.
     nmt_ram_1r1w #(
         .WIDTH(WIDTH),
         .DEPTH(DEPTH)
@@ -48,19 +41,6 @@ module nmt_olist_desc_store #(
         .rd_en  (rd_en),
         .rd_addr(rd_addr),
         .rd_data(rd_data),
-        .wr_en  (wr_en),
-        .wr_addr(wr_addr),
-        .wr_data(wr_data)
-    );
-
-    nmt_ram_1r1w #(
-        .WIDTH(WIDTH),
-        .DEPTH(DEPTH)
-    ) u_ram_copy (
-        .clk    (clk),
-        .rd_en  (rd2_en),
-        .rd_addr(rd2_addr),
-        .rd_data(rd2_data),
         .wr_en  (wr_en),
         .wr_addr(wr_addr),
         .wr_data(wr_data)

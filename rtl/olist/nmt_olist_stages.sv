@@ -10,6 +10,7 @@ module nmt_olist_stages
     parameter int unsigned ENTRIES   = 64,
     parameter int unsigned SLOTS     = 32,
     parameter int unsigned LOC_DEPTH = 4096,
+    parameter int unsigned HELD      = 16,
     parameter int unsigned PARENT_W  = 10,
     // The tag width shares its name with the package's tag width.
     /* verilator lint_off VARHIDDEN */
@@ -287,6 +288,19 @@ module nmt_olist_stages
       op.ptr_left = left.ptr;
       op.ptr_target = target.ptr;
       op.ptr_right = right.ptr;
+
+      // Sublists a later second pass inserts into, held dirty until it ends.
+      // Later operations on the parent wait for the second pass when it may
+      // reach the first sublists or the neighbours of the removal.
+      if (op.kind != KIND_INSERT) begin
+        op.mark_push = op.kind == KIND_PUSH_DEQ && op.status == OLS_OK && op.has_winner && !op.swap;
+        op.mark_push_right = op.mark_push && USED_W'(op.push_slot) + USED_W'(1) < desc.used;
+        op.ptr_push = desc.slot[op.push_slot].ptr;
+        op.ptr_push_right = desc.slot[op.push_slot+SLOT_W'(1)].ptr;
+        op.barrier = op.mark_push && (op.push_slot <= SLOT_W'(1) ||
+            (USED_W'(op.push_slot) + USED_W'(1) >= USED_W'(op.slot) &&
+             USED_W'(op.push_slot) <= USED_W'(op.slot) + USED_W'(1)));
+      end
       plan_out = op;
     end
 

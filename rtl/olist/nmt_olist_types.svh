@@ -27,6 +27,9 @@ localparam int unsigned HEAD_CNT_W = $clog2(HEAD_N + 1);
 localparam int unsigned SLOT_TREE = $clog2(SLOTS);
 localparam int unsigned ROW_TREE = $clog2(ENTRIES);
 localparam logic [CNT_W-1:0] FULL = CNT_W'(ENTRIES);
+localparam int unsigned HELD_W = (HELD > 1) ? $clog2(HELD) : 1;
+localparam int unsigned HIST = 16;
+localparam int unsigned HIST_W = $clog2(HIST);
 
 // --------------------------------------------------------------------------
 // Stage numbers
@@ -52,6 +55,7 @@ localparam int unsigned STAGES = ST_FINISH + 1;
 typedef logic [PTR_W-1:0] ptr_t;
 typedef logic [CNT_W-1:0] count_t;
 typedef logic [SLOT_W-1:0] slot_index_t;
+typedef logic [HELD_W-1:0] held_index_t;
 typedef olist_entry_t [ENTRIES-1:0] row_t;
 
 typedef struct packed {
@@ -87,6 +91,8 @@ typedef struct packed {
   olist_op_e                 op;
   logic [PARENT_W-1:0]       parent;
   logic [TAG_W-1:0]          tag;
+  held_index_t               held;
+  logic [HIST_W-1:0]         order_slot;
   olist_entry_t              entry;
   key_t                      key;
   // Entries compared by the caller
@@ -95,6 +101,15 @@ typedef struct packed {
   key_t                      pend_key;
   logic                      pend_empty;
   logic                      loc_known;
+  // Hazards with older operations on the parent
+  logic                      loc_risk;
+  logic                      older_early;
+  logic [SLOTS-1:0]          dirty_early;
+  logic                      barrier;
+  logic                      mark_push;
+  logic                      mark_push_right;
+  ptr_t                      ptr_push;
+  ptr_t                      ptr_push_right;
   // Request summary compares
   logic [SLOTS-1:0]          rank_le;
   logic [SLOTS-1:0]          eligible;

@@ -1,0 +1,271 @@
+// ============================================================================
+// nmt_olist_hazard.sv : dirty sublists and same-parent hazard checks
+// ============================================================================
+module nmt_olist_hazard
+  import nmt_pkg::*;
+#(
+    parameter int unsigned PARENTS   = 64,
+    parameter int unsigned POOL_SIZE = 192,
+    parameter int unsigned BANKS     = 4,
+    parameter int unsigned ENTRIES   = 64,
+    parameter int unsigned SLOTS     = 32,
+    parameter int unsigned LOC_DEPTH = 4096,
+    parameter int unsigned HELD      = 16,
+    parameter int unsigned PARENT_W  = 10,
+    // The tag width shares its name with the package's tag width.
+    /* verilator lint_off VARHIDDEN */
+    parameter int unsigned TAG_W     = 8,
+    /* verilator lint_on VARHIDDEN */
+    parameter int unsigned HEAD_N    = 1
+) (
+    pipe,
+    replay_valid,
+    replay,
+    summary_desc,
+    plan_desc,
+    dirty_early,
+    older_early,
+    plan_hazard,
+    loc_risk
+);
+
+  // Ports are declared here because their types come from the shared record
+  // definitions, which depend on the parameters.
+  `include "nmt_olist_types.svh"
+
+  // Each check reads only its own fields of the records and descriptors.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input op_t pipe[STAGES];
+  input logic replay_valid;
+  input op_t replay;
+  input desc_t summary_desc;
+  input desc_t plan_desc;
+  output logic [SLOTS-1:0] dirty_early;
+  output logic older_early;
+  output logic plan_hazard;
+  output logic loc_risk;
+
+  // A parent near its limit takes no new operation while others are in
+  // flight, because each of them may still add one entry.
+  localparam int unsigned FULL_MARGIN = STAGES + 4;
+  localparam int unsigned MARKS = 5;
+
+  // --------------------------------------------------------------------------
+  // Sublists an operation may change
+  // --------------------------------------------------------------------------
+  typedef struct packed {
+    logic [MARKS-1:0] valid;
+    ptr_t [MARKS-1:0] ptr;
+  } marks_t;
+
+  function automatic marks_t marks_of(input op_t op);
+    marks_t marks;
+    marks.valid = {
+      op.mark_push_right,
+      op.mark_push,
+      op.borrow_right || op.split_right,
+      op.borrow_left,
+      op.read_target
+    };
+    marks.ptr = {op.ptr_push_right, op.ptr_push, op.ptr_right, op.ptr_left, op.ptr_target};
+    return marks;
+  endfunction
+
+  function automatic logic marked(input marks_t marks, input ptr_t ptr);
+    logic hit;
+    hit = 1'b0;
+    for (int unsigned mark = 0; mark < MARKS; mark++) begin
+      if (marks.valid[mark] && marks.ptr[mark] == ptr) begin
+        hit = 1'b1;
+      end
+    end
+    return hit;
+  endfunction
+
+  // Older operations: every stage from row read on, the waiting second
+  // pass, and a second pass that has not yet passed the plan stage.
+  localparam int unsigned SOURCES = STAGES + 1;
+
+  logic   [SOURCES-1:0] early_source;
+  logic   [SOURCES-1:0] plan_source;
+  marks_t               source_marks   [SOURCES];
+  logic   [SOURCES-1:0] source_barrier;
+
+  always_comb begin
+    op_t summary_op;
+    op_t plan_op;
+    summary_op = pipe[ST_SUMMARY];
+    plan_op    = pipe[ST_PLAN];
+    for (int unsigned stage = 0; stage < STAGES; stage++) begin
+      source_marks[stage] = marks_of(pipe[stage]);
+      source_barrier[stage] = pipe[stage].barrier;
+      early_source[stage] = stage > ST_PLAN && pipe[stage].valid;
+      plan_source[stage]    = pipe[stage].valid &&
+          (stage > ST_PLAN || (stage < ST_PLAN && pipe[stage].kind == KIND_INSERT));
+      early_source[stage] = early_source[stage] && pipe[stage].held == summary_op.held;
+      plan_source[stage] = plan_source[stage] && pipe[stage].held == plan_op.held;
+    end
+    source_marks[STAGES]   = marks_of(replay);
+    source_barrier[STAGES] = replay.barrier;
+    early_source[STAGES]   = 1'b0;
+    plan_source[STAGES]    = replay_valid && replay.held == plan_op.held;
+  end
+
+  // --------------------------------------------------------------------------
+  // Dirty sublists seen by the summary stage
+  // --------------------------------------------------------------------------
+  always_comb begin
+    older_early = early_source != '0;
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      dirty_early[slot] = 1'b0;
+      for (int unsigned source = 0; source < SOURCES; source++) begin
+        if (early_source[source] && marked(source_marks[source], summary_desc.slot[slot].ptr)) begin
+          dirty_early[slot] = 1'b1;
+        end
+      end
+      if (USED_W'(slot) >= summary_desc.used) begin
+        dirty_early[slot] = 1'b0;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Plan stage check, one candidate lane
+  // --------------------------------------------------------------------------
+  logic [SLOTS-1:0] dirty;
+  logic             older;
+  logic             barrier;
+
+  always_comb begin
+    op_t plan_op;
+    plan_op = pipe[ST_PLAN];
+    older   = plan_op.older_early || plan_source != '0;
+    barrier = (plan_source & source_barrier) != '0;
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      dirty[slot] = plan_op.dirty_early[slot];
+      for (int unsigned source = 0; source < SOURCES; source++) begin
+        if (plan_source[source] && marked(source_marks[source], plan_desc.slot[slot].ptr)) begin
+          dirty[slot] = 1'b1;
+        end
+      end
+      if (USED_W'(slot) >= plan_desc.used) begin
+        dirty[slot] = 1'b0;
+      end
+    end
+  end
+
+  function automatic logic slot_dirty(input logic [SLOTS-1:0] mask, input int slot);
+    return slot >= 0 && slot < int'(SLOTS) && mask[slot];
+  endfunction
+
+  // The sublist and the neighbours a removal may borrow from
+  function automatic logic target_dirty(input logic [SLOTS-1:0] mask, input desc_t desc,
+                                        input int slot);
+    logic full;
+    full = desc.slot[slot].count == FULL;
+    return slot_dirty(
+        mask, slot
+    ) || (full && (slot_dirty(
+        mask, slot - 1
+    ) || slot_dirty(
+        mask, slot + 1
+    )));
+  endfunction
+
+  // The sublist a push lands in and the one after it, whose first rank
+  // bounds the place and which takes a spilled tail
+  function automatic logic push_dirty(input logic [SLOTS-1:0] mask, input int slot);
+    return slot_dirty(mask, slot) || slot_dirty(mask, slot + 1);
+  endfunction
+
+  // Every sublist up to the first eligible one in chain order
+  function automatic logic before_dirty(input logic [SLOTS-1:0] mask, input int slot);
+    logic hit;
+    hit = 1'b0;
+    for (int index = 0; index < int'(SLOTS); index++) begin
+      if (index <= slot && mask[index]) begin
+        hit = 1'b1;
+      end
+    end
+    return hit;
+  endfunction
+
+  always_comb begin
+    op_t  op;
+    logic hazard;
+    logic head_zone;
+    op        = pipe[ST_PLAN];
+    hazard    = 1'b0;
+    head_zone = 1'b0;
+
+    if (older && (plan_desc.used == '0 || 32'(plan_desc.total) + FULL_MARGIN >= LIST_MAX)) begin
+      hazard = 1'b1;
+    end
+    if (barrier) begin
+      hazard = 1'b1;
+    end
+
+    // A decision with no clean eligible sublist depends on every minimum.
+    if ((op.kind == KIND_DEQ || op.kind == KIND_PUSH_DEQ || op.pend_empty) &&
+        !op.any_eligible && dirty != '0) begin
+      hazard = 1'b1;
+    end
+
+    if (op.status == OLS_OK) begin
+      case (op.kind)
+        KIND_PUSH: begin
+          hazard    = hazard || push_dirty(dirty, int'(op.slot));
+          head_zone = op.slot <= SLOT_W'(1);
+        end
+        KIND_DEQ, KIND_PUSH_DEQ: begin
+          if (op.any_eligible) begin
+            hazard = hazard || before_dirty(dirty, int'(op.eligible_slot)) ||
+                target_dirty(dirty, plan_desc, int'(op.eligible_slot));
+          end
+          head_zone = op.slot <= SLOT_W'(1);
+          if (op.kind == KIND_PUSH_DEQ) begin
+            hazard    = hazard || push_dirty(dirty, int'(op.push_slot));
+            head_zone = head_zone || op.push_slot <= SLOT_W'(1);
+          end
+        end
+        KIND_EXTRACT: begin
+          hazard    = hazard || target_dirty(dirty, plan_desc, int'(op.slot));
+          head_zone = op.slot <= SLOT_W'(1);
+        end
+        KIND_DEQ_HEAD: begin
+          hazard    = hazard || target_dirty(dirty, plan_desc, 0);
+          head_zone = 1'b1;
+        end
+        default: ;
+      endcase
+    end
+    if (op.kind == KIND_EXTRACT && op.loc_risk) begin
+      hazard = 1'b1;
+    end
+
+    // Head reports read the first sublists of the chain
+    if (head_zone && (slot_dirty(dirty, 0) || slot_dirty(dirty, 1) || slot_dirty(dirty, 2))) begin
+      hazard = 1'b1;
+    end
+
+    // A second pass is the oldest operation on its parent.
+    plan_hazard = op.valid && op.kind != KIND_INSERT && hazard;
+  end
+
+  // --------------------------------------------------------------------------
+  // Location read against older moves
+  // --------------------------------------------------------------------------
+  // An older operation on the parent may still move an id, or place it in a
+  // sublist that the descriptor seen by the summary stage does not hold yet.
+  always_comb begin
+    loc_risk = replay_valid && replay.held == pipe[ST_DESC_READ].held;
+    for (int unsigned stage = ST_DESC_READ + 1; stage < STAGES; stage++) begin
+      if (pipe[stage].valid && pipe[stage].held == pipe[ST_DESC_READ].held) begin
+        loc_risk = 1'b1;
+      end
+    end
+  end
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule
