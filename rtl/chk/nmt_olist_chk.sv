@@ -61,7 +61,9 @@ module nmt_olist_chk
   localparam int unsigned USED_W = $clog2(SLOTS + 1);
   localparam int unsigned TOTAL_W = $clog2(LIST_MAX + 1);
   localparam int unsigned BANK_W = $clog2(BANKS);
-  localparam int unsigned OUT_W = $clog2(STAGES + 4);
+  // Requests waiting to pass the plan stage come on top of the stages.
+  localparam int unsigned OUT_LIMIT = STAGES + 14;
+  localparam int unsigned OUT_W = $clog2(OUT_LIMIT + 2);
   localparam int unsigned STALL_LIMIT = 16;
   localparam int unsigned SHADOW_ROWS = (1 << ROW_ADDR_W) * BANKS;
 
@@ -298,7 +300,7 @@ module nmt_olist_chk
   else $error("response without an accepted request");
 
   a_outstanding :
-  assert property (@(posedge clk) disable iff (!rst_n) outstanding_q <= OUT_W'(STAGES + 2))
+  assert property (@(posedge clk) disable iff (!rst_n) outstanding_q <= OUT_W'(OUT_LIMIT))
   else $error("%0d requests outstanding", outstanding_q);
 
   // Decisions that carry a pending set may find nothing eligible, so the

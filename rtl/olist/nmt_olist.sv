@@ -140,52 +140,53 @@ module nmt_olist
     endcase
   endfunction
 
-  // Requests are accepted at once while few are waiting to pass the plan
-  // stage. Beyond that a request is accepted only while few of the waiting
-  // ones share its parent, because each of those may wait for the one before
-  // it and the response must leave within its time limit. That count is made
-  // one cycle ahead and registered, so ready does not depend on it.
-  localparam int unsigned FAST_LIMIT = 2;
+  // A request is accepted while few operations wait to pass the plan stage
+  // and few of them fall in the bucket of its parent (low parent bits),
+  // because each operation of a parent may wait for the one before it and
+  // the response must leave within its time limit. The counts are registered
+  // and corrected by the request accepted in the cycle before, so ready
+  // depends only on a small mux of the parent's low bits.
   localparam int unsigned ACCEPT_LIMIT = 12;
-  localparam int unsigned PARENT_LIMIT = 2;
-  localparam int unsigned COUNT_LIMIT_W = HIST_W + 1;
+  localparam int unsigned PARENT_LIMIT = 3;
+  localparam int unsigned BUCKET_W = (PARENT_W < 4) ? PARENT_W : 4;
+  localparam int unsigned BUCKETS = 1 << BUCKET_W;
+
   logic [       HIST-1:0] order_used;
-  logic [$bits(op_t)-1:0] order_records [HIST];
+  logic [$bits(op_t)-1:0] order_records [   HIST];
   logic [       HIST_W:0] waiting;
-  logic                   base_room;
-  logic [COUNT_LIMIT_W:0] dec_same;
-  logic [COUNT_LIMIT_W:0] mnt_same;
-  logic [COUNT_LIMIT_W:0] dec_same_q;
-  logic [COUNT_LIMIT_W:0] mnt_same_q;
-  logic                   dec_seen_q;
-  logic                   mnt_seen_q;
+  logic [       HIST_W:0] waiting_q;
+  logic [       HIST_W:0] bucket_count  [BUCKETS];
+  logic [    BUCKETS-1:0] bucket_full_q;
+  logic [    BUCKETS-1:0] bucket_near_q;
   logic                   last_valid_q;
-  logic [   PARENT_W-1:0] last_parent_q;
+  logic [   BUCKET_W-1:0] last_bucket_q;
+  logic                   base_room;
   logic                   dec_enable;
   logic                   mnt_enable;
   logic                   pick_mnt;
 
   assign base_room = rst_n && init_done_q && req_count_q < ($clog2(REQ_DEPTH) + 1)'(REQ_DEPTH);
 
-  // Only the parent of each record is compared.
+  // Only the parent of each record is counted.
   /* verilator lint_off UNUSEDSIGNAL */
   always_comb begin
     op_t record;
-    waiting  = (HIST_W + 1)'(req_count_q);
-    dec_same = '0;
-    mnt_same = '0;
+    waiting = (HIST_W + 1)'(req_count_q);
+    for (int unsigned bucket = 0; bucket < BUCKETS; bucket++) begin
+      bucket_count[bucket] = '0;
+    end
     for (int unsigned index = 0; index < REQ_DEPTH; index++) begin
       if (($clog2(REQ_DEPTH) + 1)'(index) < req_count_q) begin
-        dec_same = dec_same + (COUNT_LIMIT_W + 1)'(req_q[index].parent == bus.dec_parent);
-        mnt_same = mnt_same + (COUNT_LIMIT_W + 1)'(req_q[index].parent == bus.mnt_parent);
+        bucket_count[req_q[index].parent[BUCKET_W-1:0]] =
+            bucket_count[req_q[index].parent[BUCKET_W-1:0]] + (HIST_W + 1)'(1);
       end
     end
     for (int unsigned index = 0; index < HIST; index++) begin
       record = op_t'(order_records[index]);
       if (order_used[index]) begin
-        waiting  = waiting + (HIST_W + 1)'(1);
-        dec_same = dec_same + (COUNT_LIMIT_W + 1)'(record.parent == bus.dec_parent);
-        mnt_same = mnt_same + (COUNT_LIMIT_W + 1)'(record.parent == bus.mnt_parent);
+        waiting = waiting + (HIST_W + 1)'(1);
+        bucket_count[record.parent[BUCKET_W-1:0]] =
+            bucket_count[record.parent[BUCKET_W-1:0]] + (HIST_W + 1)'(1);
       end
     end
   end
@@ -193,33 +194,34 @@ module nmt_olist
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      dec_seen_q   <= 1'b0;
-      mnt_seen_q   <= 1'b0;
-      last_valid_q <= 1'b0;
+      last_valid_q  <= 1'b0;
+      waiting_q     <= '0;
+      bucket_full_q <= '0;
+      bucket_near_q <= '0;
     end else begin
-      dec_seen_q   <= bus.dec_valid && !take_dec;
-      mnt_seen_q   <= bus.mnt_valid && !take_mnt;
       last_valid_q <= take_dec || take_mnt;
+      waiting_q    <= waiting;
+      for (int unsigned bucket = 0; bucket < BUCKETS; bucket++) begin
+        bucket_full_q[bucket] <= bucket_count[bucket] >= (HIST_W + 1)'(PARENT_LIMIT);
+        bucket_near_q[bucket] <= bucket_count[bucket] >= (HIST_W + 1)'(PARENT_LIMIT - 1);
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    dec_same_q    <= dec_same;
-    mnt_same_q    <= mnt_same;
-    last_parent_q <= request.parent;
+    last_bucket_q <= request.parent[BUCKET_W-1:0];
   end
 
+  function automatic logic bucket_room(input logic [BUCKET_W-1:0] bucket);
+    return !bucket_full_q[bucket] && !(last_valid_q && last_bucket_q == bucket &&
+                                       bucket_near_q[bucket]);
+  endfunction
+
   always_comb begin
-    logic [COUNT_LIMIT_W:0] dec_count;
-    logic [COUNT_LIMIT_W:0] mnt_count;
-    logic                   open;
-    dec_count = dec_same_q + (COUNT_LIMIT_W + 1)'(last_valid_q && last_parent_q == bus.dec_parent);
-    mnt_count = mnt_same_q + (COUNT_LIMIT_W + 1)'(last_valid_q && last_parent_q == bus.mnt_parent);
-    open = waiting < (HIST_W + 1)'(ACCEPT_LIMIT);
-    dec_enable = base_room && (waiting < (HIST_W + 1)'(FAST_LIMIT) ||
-        (open && dec_seen_q && dec_count < (COUNT_LIMIT_W + 1)'(PARENT_LIMIT)));
-    mnt_enable = base_room && (waiting < (HIST_W + 1)'(FAST_LIMIT) ||
-        (open && mnt_seen_q && mnt_count < (COUNT_LIMIT_W + 1)'(PARENT_LIMIT)));
+    logic open;
+    open       = waiting_q + (HIST_W + 1)'(last_valid_q) < (HIST_W + 1)'(ACCEPT_LIMIT);
+    dec_enable = base_room && open && bucket_room(bus.dec_parent[BUCKET_W-1:0]);
+    mnt_enable = base_room && open && bucket_room(bus.mnt_parent[BUCKET_W-1:0]);
   end
 
   nmt_olist_arbiter #(

@@ -290,16 +290,20 @@ module nmt_olist_stages
       op.ptr_right = right.ptr;
 
       // Sublists a later second pass inserts into, held dirty until it ends.
-      // Later operations on the parent wait for the second pass when it may
-      // reach the first sublists or the neighbours of the removal.
+      // It spills into the next sublist only when its own is full. Later
+      // operations on the parent wait for the whole second pass when it may
+      // change the first entries, or when the removal may borrow from the
+      // sublist of the push or from its neighbours.
       if (op.kind != KIND_INSERT) begin
         op.mark_push = op.kind == KIND_PUSH_DEQ && op.status == OLS_OK && op.has_winner && !op.swap;
-        op.mark_push_right = op.mark_push && USED_W'(op.push_slot) + USED_W'(1) < desc.used;
+        op.mark_push_right = op.mark_push && USED_W'(op.push_slot) + USED_W'(1) < desc.used &&
+            desc.slot[op.push_slot].count == FULL;
         op.ptr_push = desc.slot[op.push_slot].ptr;
         op.ptr_push_right = desc.slot[op.push_slot+SLOT_W'(1)].ptr;
-        op.barrier = op.mark_push && (op.push_slot <= SLOT_W'(1) ||
-            (USED_W'(op.push_slot) + USED_W'(1) >= USED_W'(op.slot) &&
-             USED_W'(op.push_slot) <= USED_W'(op.slot) + USED_W'(1)));
+        op.barrier = op.mark_push && (op.push_slot == '0 ||
+            (op.push_slot == SLOT_W'(1) && desc.slot[0].count <= CNT_W'(HEAD_N + 1)) ||
+            (target_full && USED_W'(op.push_slot) + USED_W'(2) >= USED_W'(op.slot) &&
+             USED_W'(op.push_slot) <= USED_W'(op.slot) + USED_W'(2)));
       end
       plan_out = op;
     end
