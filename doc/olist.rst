@@ -519,50 +519,131 @@ No free sublist for a split or a new sublist    P             perf_bank_stall
 7. Present implementation
 =========================
 
-The RTL implements the ports and the behaviour of sections 3 and 4, but not
-yet the pipeline of section 6. It keeps one operation per parent in flight.
-An accepted request waits in a held register until the previous operation
-on its parent has left the pipeline, so a second operation on one parent
-starts about 20 cycles after the first. The lookup of the parents in flight
-is made from the held register, never from the request ports. The
-mechanisms of sections 5 and 6 are listed in the following table with their
-state in the RTL.
+7.1 Pipeline
+------------
+
+The RTL implements the ports and the behaviour of sections 3 and 4 with a
+first step of the pipeline of section 6: held descriptors updated in place,
+dirty sublists, and a single compare lane. Its stages differ from those of
+section 6.1. The summary compare (cycle 2) and the plan (cycle 8) are six
+cycles apart, because the clamp still takes a pipelined minimum tree over
+the descriptor, and a response leaves in cycle 19. An idle engine accepts a
+request in the cycle it is offered and answers 21 cycles later.
+
+The descriptor of a parent is read from the RAM when the first operation on
+it issues and lands in a free entry of the held table (``HELD`` entries, 16
+in every build, because the pipeline holds up to 20 operations). Later
+operations on the parent read the entry. Each operation changes the entry in
+its last stage and finds its sublist there by pointer, so slot shifts by
+older operations do not spoil it. The entry is written back when its last
+operation leaves, and a request that issues in that cycle keeps it.
+
+An operation past its plan stage marks dirty the sublists it may change:
+its target, a borrow source and a spill target. A PUSH_DEQ whose pushed
+entry lands in another sublist than the winner also marks that sublist, and
+its right neighbour when the sublist is full, until its second pass ends.
+Marks are compared by pointer with the slots of the descriptor that the
+operation saw in its summary stage. Marks seen in the summary stage are kept
+with the operation, because their operations may finish before its plan
+stage.
+
+In its plan stage an operation checks that its single lane is clean. It
+waits when any of the following holds:
+
+* its target, or a neighbour that a borrow or spill of it would use, is
+  dirty;
+* for DEQ and PUSH_DEQ, a sublist before the first eligible one is dirty,
+  or no clean sublist is eligible and any sublist is dirty (the clamp);
+* for a push, the sublist after its target is dirty;
+* its target is one of the first two sublists and the other one is dirty
+  (head reports);
+* the list is empty or within the pipeline depth of full while older
+  operations on the parent are in flight;
+* an EXTRACT read the location table while an older operation on its
+  parent was in flight;
+* an older PUSH_DEQ's second pass may change the first entries or the
+  sublists of its removal.
+
+A waiting operation cannot keep its summary vectors over the six cycles to
+its plan stage, so it does not hold there. It and the younger operations on
+its parent in the front stages are sent back to issue, oldest first, from a
+table of the 16 operations that have not passed the plan stage, and
+operations on other parents go on. Each cycle of such a wait raises
+``perf_hazard_stall``. A PUSH_DEQ whose entry goes in by a second pass
+answers at the end of the first pass unless later operations wait for the
+second pass, and then it answers at its end.
+
+The engine accepts a request while fewer than 12 operations wait to pass
+the plan stage and fewer than three of them fall in the bucket of the
+request's parent (its four low bits). The counts are registered, so ready
+depends on a 16-way selection of the parent's low bits only. This keeps a
+same-parent chain of waits within the response time limit. A push of an id
+waits to issue while an older EXTRACT of that id has not passed the plan
+stage, because the EXTRACT may still read the location table.
+
+7.2 Mechanisms
+--------------
+
+The mechanisms of sections 5 and 6 are listed in the following table with
+their state in the RTL.
 
 ================================== ==========================================
 Mechanism                          Present RTL
 ================================== ==========================================
-Same-parent operations one slot    Not built. Operations on one parent are
-apart (6.1)                        serialized as described above.
-Held descriptors, updated in place Not built. The descriptor is read when the
-by pointer (6.2)                   operation starts and read again before
-                                   its update, and no copy travels past the
-                                   plan stage.
-Dirty sublists, compare lanes,     Not built, and not needed while operations
-forwarded rows and fix-ups (6.3)   on one parent are serialized.
-Moved ids for EXTRACT (6.4)        Not built. EXTRACT reads the location
-                                   table after every earlier operation on
-                                   its parent has finished.
-PUSH_DEQ in one pass (6.4)         Not built. A pushed entry that loses and
-                                   belongs to another sublist is inserted
-                                   by a second pass (``perf_replay``).
+Same-parent operations one slot    Partly built. Operations on one parent
+apart (6.1)                        overlap while each one's lane is clean.
+Held descriptors, updated in place Built, with ``HELD`` = 16. Slot vectors of
+by pointer (6.2)                   younger operations are not shifted; they
+                                   use the descriptor of their summary stage
+                                   and the dirty marks cover every change.
+Dirty sublists (6.3)               Built, from the plan stage to the end of
+                                   the operation.
+Compare lanes, forwarded rows,     Not built. One lane, and a dirty lane
+pre-edit row with the delta of     makes the operation wait. There is no
+the operation ahead, write buffer  write buffer and no edited-row forwarding.
+(6.3)
+Fix-up operations (6.3)            Not built, and not needed with one lane.
+Moved ids for EXTRACT (6.4)        Not built. EXTRACT waits for the older
+                                   operations on its parent.
+PUSH_DEQ in one pass (6.4)         Not built. The second pass remains
+                                   (``perf_replay``).
 Freed sublist hold (6.5)           Not built. A sublist is freed at its
-                                   write-back, which is safe while
-                                   operations are serialized.
-Kept minimums and clamp in the     Partly built. The clamp uses a pipelined
-same pass (6.6)                    minimum tree over the descriptor, exact
-                                   because of the serialization. The pending
-                                   set of section 4.2 is built.
+                                   write, which is safe because a dirty
+                                   sublist is never a lane.
+Kept minimums and clamp in the     Not built. The clamp uses a pipelined
+same pass (6.6)                    minimum tree and waits while any sublist
+                                   of the parent is dirty. The pending set
+                                   of section 4.2 is built.
 Sorted key arrays (5)              Not built. The minimum key of an edited
                                    row comes from a six-stage tree after the
                                    write, and rows are 4,096 bits.
-Rows registered only where they    Partly built. Rows are compared as they
-land, are edited and wait (6.1)    land, then kept in two pipeline copies,
-                                   and in hold registers while a bank
-                                   conflict or a write holds the pipeline.
-                                   One stall signal holds every stage.
-Ready without a parent lookup      Built.
+Rows registered only where they    Partly built. Rows are kept in two
+land, are edited and wait (6.1)    pipeline copies and in hold registers,
+                                   and one stall signal holds every stage.
+Ready without a parent lookup      Built, with the bucket counts above.
 (6.2)
 Pushed-id bits for EXTRACT (5)     Built.
-Parameters ``HELD``, ``LANES``     Not present.
-and ``KEPT``
+Parameters ``LANES`` and ``KEPT``  Not present.
 ================================== ==========================================
+
+7.3 Measured rate
+-----------------
+
+make rate-olist gives the figures in the following table, for the engine
+that serializes each parent (before) and for the present RTL (after). The
+counters are totals over the 8,000 operations of each stream.
+
+=================== ====== ====== ====== ================= =============
+Stream              Target Before After  perf_hazard_stall perf_replay
+                                         (before, after)   (both)
+=================== ====== ====== ====== ================= =============
+One parent, mixed   0.5    0.031  0.031  248,714; 247,471  4,125
+One parent, clamp   0.5    0.048  0.048  159,980; 159,934  0
+64 parents          1.0    0.383  0.614  12,907; 6,654     0
+=================== ====== ====== ====== ================= =============
+
+The one-parent streams do not gain, because almost every decision there
+has its winner in, or after, a sublist that the decision before it is still
+changing (its winner's sublist, its push sublist or a spill target), and a
+clamped decision waits while any sublist is dirty. They need the forwarded rows and the kept minimums of
+section 6.
