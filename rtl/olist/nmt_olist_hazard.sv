@@ -112,6 +112,23 @@ module nmt_olist_hazard
   end
 
   // --------------------------------------------------------------------------
+  // Marks against the slots of both descriptors
+  // --------------------------------------------------------------------------
+  logic [SLOTS-1:0] early_hit[SOURCES];
+  logic [SLOTS-1:0] plan_hit [SOURCES];
+
+  for (genvar source = 0; source < SOURCES; source++) begin : g_source
+    for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
+      assign early_hit[source][slot] = early_source[source] && marked(
+          source_marks[source], summary_desc.slot[slot].ptr
+      );
+      assign plan_hit[source][slot] = plan_source[source] && marked(
+          source_marks[source], plan_desc.slot[slot].ptr
+      );
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Dirty sublists seen by the summary stage
   // --------------------------------------------------------------------------
   always_comb begin
@@ -119,7 +136,7 @@ module nmt_olist_hazard
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
       dirty_early[slot] = 1'b0;
       for (int unsigned source = 0; source < SOURCES; source++) begin
-        if (early_source[source] && marked(source_marks[source], summary_desc.slot[slot].ptr)) begin
+        if (early_hit[source][slot]) begin
           dirty_early[slot] = 1'b1;
         end
       end
@@ -144,7 +161,7 @@ module nmt_olist_hazard
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
       dirty[slot] = plan_op.dirty_early[slot];
       for (int unsigned source = 0; source < SOURCES; source++) begin
-        if (plan_source[source] && marked(source_marks[source], plan_desc.slot[slot].ptr)) begin
+        if (plan_hit[source][slot]) begin
           dirty[slot] = 1'b1;
         end
       end
