@@ -10,6 +10,7 @@ module nmt_olist_stages
     parameter int unsigned ENTRIES   = 64,
     parameter int unsigned SLOTS     = 32,
     parameter int unsigned LOC_DEPTH = 4096,
+    parameter int unsigned HELD      = 16,
     parameter int unsigned PARENT_W  = 10,
     // The tag width shares its name with the package's tag width.
     /* verilator lint_off VARHIDDEN */
@@ -287,6 +288,23 @@ module nmt_olist_stages
       op.ptr_left = left.ptr;
       op.ptr_target = target.ptr;
       op.ptr_right = right.ptr;
+
+      // Sublists a later second pass inserts into, held dirty until it ends.
+      // It spills into the next sublist only when its own is full. Later
+      // operations on the parent wait for the whole second pass when it may
+      // change the first entries, or when the removal may borrow from the
+      // sublist of the push or from its neighbours.
+      if (op.kind != KIND_INSERT) begin
+        op.mark_push = op.kind == KIND_PUSH_DEQ && op.status == OLS_OK && op.has_winner && !op.swap;
+        op.mark_push_right = op.mark_push && USED_W'(op.push_slot) + USED_W'(1) < desc.used &&
+            desc.slot[op.push_slot].count == FULL;
+        op.ptr_push = desc.slot[op.push_slot].ptr;
+        op.ptr_push_right = desc.slot[op.push_slot+SLOT_W'(1)].ptr;
+        op.barrier = op.mark_push && (op.push_slot == '0 ||
+            (op.push_slot == SLOT_W'(1) && desc.slot[0].count <= CNT_W'(HEAD_N + 1)) ||
+            (target_full && USED_W'(op.push_slot) + USED_W'(2) >= USED_W'(op.slot) &&
+             USED_W'(op.push_slot) <= USED_W'(op.slot) + USED_W'(2)));
+      end
       plan_out = op;
     end
 
