@@ -39,6 +39,9 @@ rtl/olist/nmt_olist_arbiter.sv
 rtl/olist/nmt_olist_rows.sv
 rtl/olist/nmt_olist_edit.sv
 rtl/olist/nmt_olist_desc_update.sv
+rtl/olist/nmt_olist_held.sv
+rtl/olist/nmt_olist_hazard.sv
+rtl/olist/nmt_olist_order.sv
 rtl/olist/nmt_olist_stages.sv
 rtl/olist/nmt_olist.sv
 rtl/release/nmt_release_pkg.sv
