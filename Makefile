@@ -77,7 +77,7 @@ $(BUILD)/elab/top_%.ok: FORCE syn/elab.tcl
 # starts to pass fails the run so that the list stays true.
 KNOWN_FAIL := test-top-visibility test-top-reset-traffic-paced test-top-equal-ranks-cmd \
               test-release-engine-group test-release-engine-tenant \
-              test-top-errors test-top-starvation test-top-cmd-states \
+              test-top-cmd-states \
               test-top-withdraw test-top-move test-top-flush \
               test-top-pace-alone test-top-pace-idle test-top-shape-range test-top-shape-long \
               test-top-release-wrap test-top-pace-random rate-top-paced

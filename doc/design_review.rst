@@ -16,7 +16,9 @@ engine's hazard handling and the tenant-head scheme were revised, by a
 reviewer who saw only the requirements and the revised plan, R28 while the
 tests of the revised plan were written, and R29 to R32 by a verifier who
 worked cases through the cycle-by-cycle pipeline of the Normanton-TM
-Ordered-List Engine specification, section 6, before it was built. Every fix is now
+Ordered-List Engine specification, section 6, before it was built. R33 was
+found by the engine's unit tests while the first step of that pipeline was
+built, and R34 while the top-level shaping tests were written. Every fix is now
 part of the Normanton-TM Block Specification or the Normanton-TM
 Ordered-List Engine specification.
 
@@ -60,9 +62,9 @@ that test.
      - Each group keeps its first entries in a flop buffer kept coherent with
        pushes, and a two-stage selector picks the earliest group head, so any
        group releases in consecutive slots (specification section 6.11).
-     - test-release-group and test-release-tenant pass on the engine model; the
-       engine builds of the same bursts fail (known issues). test-top-release-
-       burst not yet written.
+     - test-top-release-flows and test-top-release-tenants pass.
+       test-release-group and test-release-tenant pass on the engine model,
+       and the engine builds of the same bursts fail (known issues).
    * - R4
      - A flow stays idle while its tenant serves more than 2^23 tag units, or
        a 10 Mb/s flow stays idle for 20 ms. Its stored 24-bit finish tag or
@@ -72,7 +74,8 @@ that test.
        bits and cut to 24-bit keys only inside lists. A return from idle or
        from the release list is a new backlog, and a release time already due
        bypasses the list (specification sections 6.1, 6.3 and 6.8).
-     - test-olist-wrap passes. test-top-tag-wrap not yet written.
+     - test-olist-wrap and test-top-tag-wrap pass. test-top-pace-idle and
+       test-top-release-wrap fail on the release bound only (known issues).
    * - R5
      - 1,024 equal-weight flows share one rank over 16 sublists. EXTRACT of
        one of them must search up to 16 rows, or reports it absent and
@@ -80,7 +83,8 @@ that test.
      - Serious
      - A location table holds each listed entry's sublist, written on push,
        split and borrow, so EXTRACT reads one row.
-     - test-olist-equal passes. test-top-equal-ranks not yet written.
+     - test-olist-equal and test-top-equal-ranks pass. test-top-equal-ranks-cmd
+       fails, because reweight and move are not built (known issues).
    * - R6
      - The grant FIFO is empty, the queue manager answers in the next cycle,
        and a stalled refill delays the in-service mark. The post-grant event
@@ -102,8 +106,8 @@ that test.
        depends on the charged V_t of the one before it. The one-tenant rate
        is a reported figure, not a target (specification sections 6.5 and
        6.13).
-     - rate-top-one-tenant and rate-top-dominant run and issue no grant in
-       their window (known issues).
+     - rate-top-one-tenant and rate-top-dominant run and miss the rate
+       (known issues).
    * - R8
      - Decisions issue at exactly one per slot, so every replay (about one per
        64 grants) or bank stall is a slot lost for good, at most 209 M
@@ -141,7 +145,7 @@ that test.
      - V_p advances by L x sigma_p, and a command that would let sigma_p exceed
        the reciprocal of the children's weight sum is refused with
        CMD_ERR_SIGMA (specification sections 5.3 and 6.3).
-     - test-top-fairness and test-top-commands not yet written.
+     - test-top-fairness and test-top-commands pass.
    * - R12
      - A parked flow is moved. EXTRACT on the old tenant finds nothing, and the
        flow is listed twice once the old tenant's refill merges it. A
@@ -151,7 +155,8 @@ that test.
      - Commands act on the flow where it is: a parked flow is taken out of
        its slot in order with the refill, and add refuses a flow that is not
        free (specification section 5.4).
-     - Waits for the move and remove commands (known issues).
+     - test-top-move fails, because move and remove are not built (known
+       issues).
    * - R13
      - The queue manager reports an arrival for a flow whose grant is still in
        the grant FIFO. Treated as the end of service, the unflagged event
@@ -163,8 +168,7 @@ that test.
        flow in service is coalesced without an error, and a POST_GRANT event
        for a flow not in service sets ERR_EVT_UNEXPECTED (specification
        section 3.2).
-     - test-top-crossing passes. test-top-events fails on the timing of an
-       error bit (known issues).
+     - test-top-crossing and test-top-events pass.
    * - R14
      - A flow paced at 10 Mb/s is idle for one second. Its next release time
        lies one second in the past, so it is sent at line rate until the
@@ -173,7 +177,8 @@ that test.
      - When an idle flow becomes backlogged, its release time becomes the
        later of the stored value and the time base, and pacing advances from
        there (specification section 6.8).
-     - Waits for pacing in the decision path (known issues).
+     - test-top-pace-idle's checks of banked credit pass, and the test fails
+       on the release bound only (known issues).
    * - R15
      - The committed head of a tenant in a paused class, or of a tenant waiting
        for tokens, is removed or flushed. It moves only at its post-grant
@@ -184,7 +189,8 @@ that test.
        its next flow or goes inactive and is re-keyed. Only a flow already
        granted waits for its post-grant event, which then ends the flow
        (specification section 5.4).
-     - Waits for the remove and flush commands (known issues).
+     - test-top-withdraw and test-top-flush fail, because remove and flush
+       are not built (known issues).
    * - R16
      - A flow is moved from a tenant whose V_t is far ahead of the new
        tenant's. It keeps its old finish tag, so it waits until the new V_t
@@ -195,7 +201,7 @@ that test.
        its start tag is computed. A tenant that changes class is rebased the
        same way against V_c, and an added flow starts at its tenant's V_t
        (specification section 6.12).
-     - Waits for the move command (known issues).
+     - test-top-move fails, because move is not built (known issues).
    * - R17
      - Successive winners of one class lie in different sublists of one parent
        with mixed weights. Each class decision depends on the previous one's
@@ -227,8 +233,8 @@ that test.
        it until then. A waiting tenant that loses its last flow stays waiting
        with no head, and its release makes it inactive (specification sections
        5.4 and 6.10).
-     - Waits for the remove and flush commands and the release list in the
-       decision path (known issues).
+     - test-top-cmd-states and test-top-flush fail, because remove and flush
+       are not built (known issues).
    * - R20
      - A tenant already holds 1,024 flows and one more is added or moved to
        it. The PUSH into its flow list returns FULL and the flow is lost
@@ -236,8 +242,7 @@ that test.
      - Serious
      - Add and move refuse a tenant that holds 1,024 flows with
        CMD_ERR_TENANT_ID (specification section 5.3).
-     - test-top-commands not yet written; the checks run in test-top-random-
-       mixed.
+     - test-top-commands passes.
    * - R21
      - A tenant holds two flows at the weight limit, so sigma_t may be 226
        tag units per byte. One flow stays idle while the other is served at
@@ -299,7 +304,7 @@ that test.
        flow could win again is deferred to that flow's post-grant event and
        is absent from its class meanwhile (specification section 6.5).
      - test-top-deferral, test-top-dominant-2of3 and test-top-dominant-10of11
-       pass. rate-top-dominant issues no grant in its window (known issues).
+       pass. rate-top-dominant runs and misses the rate (known issues).
    * - R26
      - 64 equal tenants are in class 0. At each round boundary the lagged
        class key is below every start tag, so D_V decisions a round take the
@@ -308,8 +313,8 @@ that test.
      - Each parent keeps its smallest sublist minimums and the sublist that
        holds the minimum, exact while operations are in flight, and a
        decision reads the eligible and the clamp sublist in one pass.
-     - rate-olist (clamp-heavy stream) runs and misses the rate. rate-top
-       issues no grant in its window (known issues).
+     - rate-olist (clamp-heavy stream) and rate-top run and miss the rate
+       (known issues).
    * - R27
      - A tenant's choice is deferred to its granted flow's post-grant event
        while a remove or flush meets the tenant. The candidate found by the
@@ -333,8 +338,8 @@ that test.
      - Every refill outcome tags the tenant as a new backlog, S_t = max(F_t,
        V_c), so a tenant capped by the refill delay gives up the service it
        could not take (specification section 6.5).
-     - test-top-heavy-tenant passes. rate-top-dominant issues no grant in its
-       window (known issues).
+     - test-top-heavy-tenant passes. rate-top-dominant runs and misses the
+       rate (known issues).
    * - R29
      - A push splits S1 into a new sublist, moving S1's tail t, and an
        EXTRACT(t) accepted two slots later reads t's location before the
@@ -343,9 +348,10 @@ that test.
      - Critical
      - EXTRACT matches its id against a table of the ids moved by
        operations in flight (engine specification, section 6.4).
-     - test-olist-split-borrow passes on the present engine, which
-       serializes each parent. One variant, an EXTRACT three slots after
-       the move, is still open in the description (known issues).
+     - test-olist-split-borrow passes on the present engine, whose EXTRACT
+       waits for the older operations on its parent. The variant of an
+       EXTRACT three slots after the move is fixed in the description, where
+       moved ids are kept three cycles past the location write.
    * - R30
      - A push spills its tail into a partly full right neighbour that was not
        marked dirty, and the next operation, which borrows from that
@@ -365,8 +371,11 @@ that test.
        cycle, and every dirty sublist taken as a clamp candidate (engine
        specification, section 6.6).
      - test-olist-clamp-dirty and test-olist-clamp-round pass, with the same
-       limit as R29. The lane budget of the class stream under this rule is
-       still open in the description (known issues).
+       limit as R29. The present engine makes a clamped decision wait while
+       any sublist of its parent is dirty. The lane budget of the class
+       stream is fixed in the description: a dirty sublist is a clamp lane
+       only when its lowest possible minimum can reach the clean kept
+       minimum.
    * - R32
      - Further cases of the same review: the pre-edit row of the operation
        one slot ahead, fix-up operations one cycle apart or leaving a pair
@@ -379,3 +388,23 @@ that test.
        to 6.7).
      - test-olist-alternate, test-olist-freed and rate-olist, with the same
        limit as R29.
+   * - R33
+     - EXTRACT(x) on parent A is sent back to issue because a sublist it
+       needs is dirty. A later PUSH(x) on parent B, legal because x left A
+       in request order, writes x's location first, and the retried
+       EXTRACT reads it, answers ABSENT and leaves x listed in A.
+     - Critical
+     - A push of an id waits while an older EXTRACT of the same id has not
+       passed the plan stage (engine specification, section 7).
+     - test-olist-full, test-olist-reset and test-olist_smoke-small pass.
+   * - R34
+     - A shaped tenant with negative tokens was tagged as a new backlog at
+       its refill outcome and again at its release, so its head frame was
+       charged twice to F_t whenever V_c had not passed F_t.
+     - Serious
+     - A tenant is tagged only when it is listed. A tenant sent to the
+       release list is tagged at its release from the finish tag of its last
+       granted frame (specification sections 6.5, 6.7 and 6.11).
+     - test-top-pace-random compares every grant with the model and fails
+       on the release bound only (known issues). A hand-worked case of
+       test-model-ref covers the rule.

@@ -18,15 +18,22 @@ runs in make test and is reported there without failing the run.
    * - Decision rate
      - Missed. nmt_sched applies commands, refill outcomes, releases, event
        jobs and decisions one at a time in the order of specification section
-       7.2, which makes it exact by construction but slow. make rate-top
-       measures 0.0148 grants per slot in the uniform variant, 0.0147 with
-       one tenant holding class 0 and 0.0147 with one weight-dominant tenant,
-       against one grant per slot. The decision pipeline of architecture
-       section 4.4 is not built: decisions do not overlap, the class pending
-       set is not carried by the class PUSH_DEQ (refilled tenants are listed
-       by plain PUSHes ahead of the decision), and a new backlog costs the
-       sequencer about 22 cycles, so the initial burst of 4,096 first events
-       of make rate-top lasts until about cycle 214,500.
+       7.2, which makes it exact by construction but slow. Refills run in a
+       unit of their own beside the sequencer, with a per-tenant interlock,
+       and the sequencer goes on with jobs outside the decided class while
+       the class request is answered. make rate-top measures 0.0219 grants
+       per slot in the uniform variant, 0.0218 with one tenant holding class
+       0 and 0.0219 with one weight-dominant tenant, and make rate-top-paced
+       0.0202 with a paced share, against one grant per slot. The decision
+       pipeline of architecture section 4.4 is not otherwise built: decisions
+       do not overlap, the class pending set is not carried by the class
+       PUSH_DEQ (refilled tenants are listed by plain PUSHes ahead of the
+       decision), and a new backlog costs the
+       sequencer about 22 cycles (12 of them waiting for the tag unit), so
+       the initial burst of 4,096 first events of make rate-top lasts until
+       about cycle 214,500. Coalesced events no longer reach the sequencer:
+       make rate-evt-coalesced, where every later event is coalesced, issues
+       122 grants in its window with evt_ready never low.
    * - Release bound
      - Missed. A paced flow or shaped tenant is decided 20 to 330 cycles after
        the bound of specification section 6.11 (about 13 cycles after its
@@ -46,6 +53,25 @@ runs in make test and is reported there without failing the run.
        and the other parts (add flow against an event at -1, 0 and 1, an event
        during a refill, an event at a refill outcome, the post-grant event of a
        deferred tenant) pass. Every grant matches the model.
+   * - Post-grant event before the grant is pushed
+     - The event table of nmt_evt marks a flow in service when the sequencer
+       pushes its grant, about 24 cycles after the decision. A post-grant
+       event visible in between would be dropped with ERR_EVT_UNEXPECTED,
+       where the specification counts the flow as in service from the
+       decision. Only a queue manager that sends the post-grant event before
+       the grant transfer, against specification section 3.2, can do this.
+       Not tested.
+   * - Event table and commands
+     - The event table's added bit is set only by add flow. Remove, pending
+       removal, move and flush are not reflected in it, because those
+       commands are not built.
+   * - Starvation alarm limits
+     - The alarm counts a class from the logical cycle in which its first
+       tenant was listed, but the cycles between the decision that takes a
+       class's last tenant and the class count falling (about 20) are still
+       counted, so a limit below about 25 cycles can see them. A listing
+       whose lag already exceeds the limit raises the alarm in its first
+       counted cycle rather than at its logical cycle.
    * - Release times of lagging jobs
      - The sequencer may apply an input long after its logical cycle, and the
        release routes need the time base of that cycle. The last 2,048
@@ -70,37 +96,40 @@ runs in make test and is reported there without failing the run.
        CMD_ERR_OPCODE where the specification gives CMD_OK (commands not
        built). Their later parts, written from the specification, are not
        yet checked against the design.
-   * - test-top-errors, test-top-starvation
-     - Fail on the starvation alarm. The alarm of a class made eligible by an
-       event rises 45 to 73 cycles late, because the alarm counts from the
-       cycle in which the sequencer lists the tenant, which lags the event's
-       visibility cycle. A class made eligible by the end of its pause
-       alarms on time. The event error bits are on time.
    * - test-release-engine-group, test-release-engine-tenant
      - Fail. With the list engine RTL, releases of a burst of one group (1,024
        flows, or 64 tenants, due in one ns) fall behind their visibility
-       cycles after the 16 buffered entries, because the engine accepts
-       requests on one parent at about 0.03 to 0.05 per cycle and the unit
-       needs a DEQ_HEAD answered within 26 cycles. The same bursts pass on the
-       engine model (test-release-group, test-release-tenant). The release
-       order is never wrong, only late.
+       cycles after the 16 buffered entries, because successive DEQ_HEADs on
+       one parent all use its first sublist and stay serialized until
+       forwarded rows exist, while the unit needs a DEQ_HEAD answered within
+       26 cycles. The same bursts pass on the engine model
+       (test-release-group, test-release-tenant) and at the top
+       (test-top-release-flows, test-top-release-tenants). The release order
+       is never wrong, only late.
    * - Release list timing and size
      - Not measured. make synth-unit-release (the unit without the list
        engine, reduced size) did not finish in this landing. The push path
        starts at the input ports and may not fit one 425 MHz cycle, and the
        group buffers are estimated at about 110,000 flops at the full size.
    * - List engine rate
-     - Missed. Operations on one parent still run one at a time, about 21
-       cycles apart (make rate-olist): 0.031 operations per cycle for the
+     - Missed. make rate-olist measures 0.031 operations per cycle for the
        mixed-weight stream and 0.048 for the clamp-heavy stream on one parent
-       against 0.5, and 0.383 over 64 parents against 1.0. The pipeline of
-       the Normanton-TM Ordered-List Engine specification, section 6, with
-       descriptor forwarding, dirty sublists, compare lanes, kept minimums,
-       sorted key arrays and fix-up operations, is described but not built
-       (section 7 lists it by mechanism). Three faults found by review of that
-       description (an EXTRACT three slots after a move, the lane budget of
-       the class stream and a third clean row in one PUSH_DEQ) are still
-       open in it.
+       against 0.5, and 0.614 over 64 parents against 1.0 (0.383 before the
+       held descriptors). The first step of the pipeline of the Normanton-TM
+       Ordered-List Engine specification, section 6, is built: held
+       descriptor rows updated in place by pointer, dirty sublists and one
+       compare lane. An operation that would read a dirty sublist is sent
+       back to issue with its younger operations on the same parent, and each
+       cycle of that wait is counted (perf_hazard_stall). Forwarded rows, the
+       pre-edit row of the operation ahead, more lanes, the moved-id table,
+       the freed-sublist hold, fix-ups, kept minimums with the clamp in the
+       same pass and sorted key arrays are not built (section 7 of the engine
+       specification lists each). The one-parent streams need the forwarded
+       rows and kept minimums to gain.
+   * - List engine file size and timing
+     - nmt_olist.sv holds about 1,180 lines and is not split. The sublist
+       lookup of the last stage is a 32-way pointer compare in the same
+       cycle as the held descriptor update and has not been timed.
    * - List engine size
      - Missed after two attempts. The reduced flow-list instance synthesizes
        to 525,297 cells with 66,799 flip-flops and 352 RAM macros

@@ -43,9 +43,9 @@ The status of each group of tests is given in the following table. Results
 of single tests are given in the Normanton-TM Known Issues wherever a test
 fails.
 
-=========================== ======================================================
+=========================== ===================================================
 Group                       Status
-=========================== ======================================================
+=========================== ===================================================
 ``test-olist-*``            Every test of section 3.1 runs in make test
 ``test-release-*``          Every test of section 3.3 runs in make test.
                             test-release-engine-group and -tenant fail (known
@@ -53,19 +53,22 @@ Group                       Status
 ``test-common-*``, units    Run in make test
 ``test-model-*``            Run in make test (fluid, bucket, ref, random, dpi)
 ``test-top-*``              The tests of sections 4 and 7 that are named with a
-                            make target below run in make test against the
-                            reference model. Tests marked "not yet written"
-                            wait for the commands, pacing and shaping that are
-                            not built
+                            make target run in make test against the reference
+                            model. Tests of the remove, move, reweight, re-rate
+                            and flush commands fail until those commands are
+                            built (known issues)
 rate-olist                  Runs outside make test and prints its figures
-rate-top                    Runs in make test at the reduced size and prints its
-                            figures. It fails only when the run fails
+rate-top                    Runs in make test at the reduced size with its
+                            three variants, and rate-top-paced beside it, and
+                            prints the figures. They fail only when the run
+                            fails
 Reference model             Linked into the top-level testbench, with its
                             self-tests test-model-ref and test-model-random
-Token-bucket checker        Written with its self-test (test-model-bucket). No
-                            top-level test feeds it yet, because shaping is not
-                            scheduled
-=========================== ======================================================
+Token-bucket checker        Fed every shaped tenant, every paced flow and every
+                            confirmed grant of every top-level test, with its
+                            self-test test-model-bucket. The model checks the
+                            release bound after every release
+=========================== ===================================================
 
 3. Unit tests
 =============
@@ -206,111 +209,150 @@ The directed top-level tests are listed in the following table. Each one
 compares every grant with the model and ends by draining all traffic and
 checking that every backlogged flow was granted.
 
-====================== =========================================================
-Target                 Drives and checks
-====================== =========================================================
-test-top-deferral      Section 6.5: the granted flow wins again after its
-                       post-grant event, the granted flow goes empty, an
-                       arrival during the deferral
-test-top-heavy-tenant  A heavy tenant among 31 light ones in one class, the
-                       heavy tenant winning the first decision after each
-                       refill
-test-top-dominant-2of3 One flow with two thirds of its tenant's weight, every
-                       grant fed to the fluid-share checker. Also 10of11 with
-                       ten elevenths
-test-top-smoke-full    test-top-smoke at the full build
-test-top-smoke         One tenant, one flow: event, grant, post-grant event,
-                       idle. Grant fields, decision cycle, in-service state
-test-top-events        Every row and column of the event table (section 3.2):
-                       each flow state with unflagged, POST_GRANT and EMPTY
-                       events, bad ids, bad lengths, EMPTY alone. Error bits
-                       and counters
-test-top-crossing      Unflagged events for a flow whose grant is still in the
-                       grant FIFO, with gnt_ready held low. Flagged event ends
-                       service, unflagged one is coalesced, flagged event for a
-                       flow not in service sets ERR_EVT_UNEXPECTED
-test-top-inservice     Queue manager answering in the cycle after each grant
-                       with an empty grant FIFO while refills stall
-test-top-pending-race  Two class decisions in flight on one class, a better
-                       pending tenant in the later one
-test-top-refill-park   Event for a second flow during the refill of a one-flow
-                       tenant, which must then be granted
-test-top-clamp-park    Parked flow with a start tag beyond the tenant's
-                       virtual time while the tenant's other flow is granted
-                       and goes empty
-test-top-head-clamp    Tenant with two flows of equal w^-1 and sigma_t at half
-                       of it, only one flow backlogged for 20,000 frames, then
-                       the second joins. Both must be served as the model
-                       says, and the list-engine key-range assertion holds
-test-top-equal-ranks   1,024 equal-weight flows of one tenant (full build),
-                       reweight and move of middle flows
-test-top-tag-wrap      Flow idle while its tenant serves past 2^23 tag units,
-                       paced flow at 10 Mb/s idle for 20 ms, keys on both sides
-                       of the 24-bit wrap while the time base crosses it
-test-top-pacing        Pacing accuracy at 10 Mb/s, 1 Gb/s and 400 Gb/s, an idle
-                       paced flow that comes back (no banked credit), rate
-                       changes in every flow state
-test-top-shaping       Tenant buckets at the rate range ends, bursts, waiting
-                       tenants, token-bucket checker bound, long-run rate
-                       within 0.1%
-test-top-release-burst 1,024 flows of one group due in one ns, all tenants due
-                       in one ns, and all 1,024 flows of one tenant due in one
-                       ns while its class is paused, then resumed. Release
-                       bound on every grant
-test-top-fairness      1,024 equal flows at the largest legal w^-1 with a
-                       late-joining flow, fluid-share checker
-test-top-class         Strict priority, class enable, class bucket, in-flight
-                       limit, completions with underflow, per-class byte
-                       counters
-test-top-xoff          Pause edges at every offset from a decision, N_XOFF,
-                       grants in the FIFO delivered, pause during a release
-                       burst
-test-top-dv-lag        Back-to-back decisions of one class with mixed lengths
-                       and weights, so that the lagged V_c changes the choice
-test-top-ties          Equal finish keys at both levels, listing order after
-                       re-keying, parking and speculative returns
-test-top-commands      Every status code, the order of checks, boundary values
-                       of the weight limit, the sigma rule (exactly 2^40 and one
-                       above), the rate ranges and the rate product (2^48 - 1,
-                       2^48, 2^48 + 2^36 and one above), and an add and a move
-                       into a tenant that holds 1,024 flows. A refused command
-                       changes nothing
-test-top-cmd-states    Every flow command in every flow state (section 5.4),
-                       every tenant command in every tenant state, with the
-                       state reached at the exact effect cycle. Remove of a
-                       waiting flow followed by an add of the same id before
-                       and after its release, and withdrawal of the last flow
-                       of a waiting tenant
-test-top-withdraw      Remove, move and flush of an ungranted committed head
-                       whose class is paused, whose class is disabled, and
-                       whose tenant waits for tokens
-test-top-move          Move of a parked flow, remove and re-add of a committed
-                       head to another tenant, move and reweight while the
-                       grant is in flight, rebase of tags, tenant class change
-test-top-flush         Flush of a 1,024-flow tenant with flows in every state,
-                       add of a flushed flow before and after its post-grant
-                       event or its release, flush of a waiting tenant
-test-top-visibility    Every row of the requests-that-meet table (section 7.3)
-                       at exact cycles, and inputs at N_VIS - 1 and N_VIS
-                       before a decision
-test-top-regs          Every register: reset value, read-write bits, strobes,
-                       read-only and write-one-to-clear fields
-test-top-cmdq          Command queue fill, doorbell with the queue full,
-                       result order and effect times, commands queued during
-                       the walk
-test-top-axil          OKAY and SLVERR causes, byte strobes, address before
-                       data, data before address and both together,
-                       back-pressure on B and R, one outstanding access per
-                       direction, read and write of one register in one cycle
-test-top-errors        Every error bit, write-one-to-clear, interrupt enable,
-                       irq level
-test-top-starvation    Age limit reached with class 0 flooding, alarm cleared,
-                       limit zero
-test-top-timebase      Time base T(n) against the formula of the
-                       specification, section 6.1, increment slew during
-                       traffic, gnt_time to cycle mapping, release due cycles
-                       after a slew
-====================== =========================================================
+========================== ====================================================
+Target                     Drives and checks
+========================== ====================================================
+test-top-deferral          Section 6.5: the granted flow wins again after its
+                           post-grant event, the granted flow goes empty, an
+                           arrival during the deferral
+test-top-heavy-tenant      A heavy tenant among 31 light ones in one class, the
+                           heavy tenant winning the first decision after each
+                           refill
+test-top-dominant-2of3     One flow with two thirds of its tenant's weight,
+                           every grant fed to the fluid-share checker. Also
+                           10of11 with ten elevenths
+test-top-smoke-full        test-top-smoke at the full build
+test-top-smoke             One tenant, one flow: event, grant, post-grant
+                           event, idle. Grant fields, decision cycle,
+                           in-service state
+test-top-events            Every row and column of the event table (section
+                           3.2): each flow state with unflagged, POST_GRANT and
+                           EMPTY events, bad ids, bad lengths, EMPTY alone.
+                           Error bits and counters
+test-top-crossing          Unflagged events for a flow whose grant is still in
+                           the grant FIFO, with gnt_ready held low. Flagged
+                           event ends service, unflagged one is coalesced,
+                           flagged event for a flow not in service sets
+                           ERR_EVT_UNEXPECTED
+test-top-inservice         Queue manager answering in the cycle after each
+                           grant with an empty grant FIFO while refills stall
+test-top-pending-race      Two class decisions in flight on one class, a better
+                           pending tenant in the later one
+test-top-refill-park       Event for a second flow during the refill of a
+                           one-flow tenant, which must then be granted
+test-top-clamp-park        Parked flow with a start tag beyond the tenant's
+                           virtual time while the tenant's other flow is
+                           granted and goes empty
+test-top-head-clamp        Tenant with two flows of equal w^-1 and sigma_t at
+                           half of it, only one flow backlogged for 20,000
+                           frames, then the second joins. Both must be served
+                           as the model says, and the list-engine key-range
+                           assertion holds
+test-top-equal-ranks       1,024 equal-weight flows of one tenant, backlogged
+                           at one V_t with one frame length, so that all share
+                           one F key across 16 sublists. Every grant follows
+                           the listing order
+test-top-tag-wrap          Flow idle while its tenant serves past 2^23 tag
+                           units, and two backlogged flows whose F keys lie on
+                           both sides of the 24-bit wrap, all at the weight
+                           limit, with the tenant and class virtual times past
+                           two wraps (fails unless the keys meet across the
+                           wrap). The paced flow idle for 20 ms and the time
+                           base crossing the wrap are in test-top-pace-idle and
+                           test-top-release-wrap
+test-top-fairness          1,023 equal flows of one tenant at the largest legal
+                           w^-1 and a 1,024th flow that joins after 64 grants,
+                           fluid-share checker on every grant until 200 grants
+                           after the late flow's first
+test-top-class             Strict priority, class enable, class bucket,
+                           in-flight limit, completions with underflow,
+                           per-class byte counters
+test-top-xoff              Pause edges at every offset from a decision, N_XOFF,
+                           grants in the FIFO delivered, pause during a release
+                           burst
+test-top-dv-lag            Back-to-back decisions of one class with mixed
+                           lengths and weights, so that the lagged V_c changes
+                           the choice
+test-top-ties              Equal F keys settled by listing time against the id
+                           order: four flows of one tenant, two tenants of one
+                           class, a parked flow against a flow listed after the
+                           refill outcome, and the flow left listed by a
+                           deferral against one listed before it
+test-top-commands          Every status code but CMD_ERR_NOT_READY, the order
+                           of the checks, the weight limit (29,826,161
+                           accepted, 29,826,162 and zero refused), the sigma
+                           rule at exactly 2^40 and at 2^40 + 1 for tenants and
+                           classes on configure, add, reweight and move, the
+                           rate ranges and the rate product (2^48 - 1, 2^48,
+                           2^48 + 2^36 and 2^48 + 2^36 + 5, the nearest product
+                           above the limit with both factors in range), an add
+                           and a move into a tenant that holds 1,024 flows.
+                           Refused flows stay free, refused tenants stay
+                           unconfigured, and traffic through the touched
+                           tenants matches the model
+test-top-cmd-states        Every flow command in every flow state (section
+                           5.4), every tenant command in every tenant state,
+                           with the state reached at the exact effect cycle.
+                           Remove of a waiting flow followed by an add of the
+                           same id before and after its release, and withdrawal
+                           of the last flow of a waiting tenant
+test-top-withdraw          Remove, move and flush of an ungranted committed
+                           head whose class is paused, whose class is disabled,
+                           and whose tenant waits for tokens
+test-top-move              Move of a parked flow, remove and re-add of a
+                           committed head to another tenant, move and reweight
+                           while the grant is in flight, rebase of tags, tenant
+                           class change
+test-top-flush             Flush of a 1,024-flow tenant with flows in every
+                           state, add of a flushed flow before and after its
+                           post-grant event or its release, flush of a waiting
+                           tenant
+test-top-visibility        Every row of the requests-that-meet table (section
+                           7.3) at exact cycles, and inputs at N_VIS - 1 and
+                           N_VIS before a decision
+test-top-regs              Every register: reset value, read-write bits,
+                           strobes, read-only and write-one-to-clear fields
+test-top-cmdq              Command queue fill, doorbell with the queue full,
+                           result order and effect times, commands queued
+                           during the walk
+test-top-axil              OKAY and SLVERR causes, byte strobes, address before
+                           data, data before address and both together,
+                           back-pressure on B and R, one outstanding access per
+                           direction, read and write of one register in one
+                           cycle
+test-top-errors            Every error bit, write-one-to-clear, interrupt
+                           enable, irq level
+test-top-starvation        Age limit reached with class 0 flooding, alarm
+                           cleared, limit zero
+test-top-timebase          Time base T(n) against the formula of the
+                           specification, section 6.1, increment slew during
+                           traffic, gnt_time to cycle mapping, release due
+                           cycles after a slew
+test-top-equal-ranks-cmd   The same, with a reweight and a move of flows in the
+                           middle of the rank while the tenant is served
+test-top-pace-alone        One flow paced at 1 Gb/s, alone in its class, with
+                           24 frames backlogged. Pacing checker and release
+                           bound on every grant
+test-top-pace-multi        Flows of one tenant paced at 100 Mb/s, 1, 10, 100
+                           and 400 Gb/s beside an unpaced flow
+test-top-pace-idle         An idle paced flow banks no credit, and a backlog
+                           that arrives before its release time keeps that time
+test-top-shape-range       Six tenants from 10 Mb/s to 400 Gb/s, one per class,
+                           with the token-bucket bound on every grant, and a
+                           tenant going inactive with negative tokens
+test-top-shape-long        A 400 Gb/s tenant at a 1.0 ns increment, long-run
+                           rate within 0.1% over 2,040 frames of 9,216 bytes
+test-top-release-flows     1,024 flows of one tenant due in the same ns while
+                           their class is paused, then resumed
+test-top-release-tenants   All 64 tenants due in one cycle after a time-base
+                           jump (their release times follow decision times, so
+                           the same ns cannot be forced)
+test-top-release-wrap      Paced flows and a shaped tenant while the time base
+                           crosses 2^24 ns
+test-top-cmd-pacing        Flows added at both ends of the pacing range,
+                           refused pacing changes, traffic on an unpaced flow
+                           of the tenant
+========================== ====================================================
 
 4.2 Random tests
 ----------------
@@ -320,16 +362,20 @@ tenants, mixed flow weights, events at up to one per cycle with random
 post-grant delays, random back-pressure on grants, completions after a delay,
 pause edges, configure and add commands, and a few bad events. Every grant is
 checked against the model and fed to the fluid-share checker. Moves, removes
-and flushes are not yet in the mix, because those commands are not built. The
+and flushes are not yet in the mix, because those commands are not built.
+test-top-pace-random adds paced flows and shaped tenants. The
 tests are listed in the following table.
 
-====================== =========================================================
+====================== ========================================================
 Target                 Drives and checks
-====================== =========================================================
+====================== ========================================================
 test-top-random-mixed  Two seeds, reduced build
 test-top-random-bursts Two seeds with bursts of arrivals, reduced build
 test-top-full-random   One seed at the full build
-====================== =========================================================
+test-top-pace-random   Two seeds with 30% paced flows and 25% shaped tenants,
+                       grant back-pressure, late and split completions and
+                       pause edges
+====================== ========================================================
 
 5. Design-review cases
 ======================
@@ -343,10 +389,11 @@ Case Failing case in brief                          Test
 R1   Pending tenant lost between two PUSH_DEQs      test-top-pending-race,
                                                     test-olist-race
 R2   Flow parked during an empty refill stranded    test-top-refill-park
-R3   Release burst of one group too slow            test-top-release-burst
+R3   Release burst of one group too slow            test-top-release-flows,
+                                                    test-top-release-tenants
 R4   Stored 24-bit tags wrap while idle             test-top-tag-wrap,
                                                     test-olist-wrap
-R5   EXTRACT among 1,024 equal ranks                test-top-equal-ranks,
+R5   EXTRACT among 1,024 equal ranks                test-top-equal-ranks-cmd,
                                                     test-olist-equal
 R6   Post-grant event before the in-service mark    test-top-inservice
 R7   One tenant holding a class                     rate-top (one-tenant,
@@ -361,7 +408,7 @@ R11  Virtual time outruns tags at the weight limit  test-top-fairness,
 R12  Parked flow moved, committed head re-added     test-top-move
 R13  Unflagged event crosses a grant                test-top-crossing,
                                                     test-top-events
-R14  Idle paced flow banks credit                   test-top-pacing
+R14  Idle paced flow banks credit                   test-top-pace-idle
 R15  Remove or flush of an ungrantable head         test-top-withdraw,
                                                     test-top-flush
 R16  Moved flow keeps its old tags                  test-top-move
@@ -387,10 +434,10 @@ following table.
    * - Corner case
      - Test
    * - Keys on both sides of the 24-bit wrap while the time base crosses it
-     - test-top-tag-wrap, test-olist-wrap
+     - test-top-tag-wrap, test-top-release-wrap, test-olist-wrap
    * - All 1,024 flows of a tenant due in the same ns while the class is
        paused, then resumed
-     - test-top-release-burst
+     - test-top-release-flows
    * - Push into a full sublist and extract from its neighbour back to back
        on one parent
      - test-olist-split
@@ -407,27 +454,32 @@ block reset. The reset tests are listed in the following table. After each
 reset the model is restarted, the queue manager model forgets every grant, and
 traffic is run again and checked.
 
-====================== =========================================================
-Target                 Drives and checks
-====================== =========================================================
-test-top-reset         Reset of an idle, configured block. Every output low
-                       during reset and in cycle 0, every register at its reset
-                       value, walk length within NUM_FLOWS + 4,096 cycles
-test-top-full-reset    The same on the full build
-test-top-walk-end      An event and a completion offered in the first cycle of
-                       walk-done are accepted there, and a command written
-                       during the walk takes effect no earlier than W + N_VIS
-test-top-reset-traffic Reset in mid-traffic with flows idle, listed, parked,
-                       as speculative and committed heads, in service and
-                       waiting, with grants in the FIFO, commands queued and a
-                       flush in progress. Nothing survives the reset
-test-top-reset-walk    Reset again during the walk, and reset held for one
-                       cycle only
-test-top-first-access  AXI4-Lite read and write offered in cycle 0 (accepted in
-                       cycle 1), and a grant in the first cycle it can be
-                       issued after the walk
-
-====================== =========================================================
+============================== ================================================
+Target                         Drives and checks
+============================== ================================================
+test-top-reset                 Reset of an idle, configured block. Every output
+                               low during reset and in cycle 0, every register
+                               at its reset value, walk length within NUM_FLOWS
+                               + 4,096 cycles
+test-top-full-reset            The same on the full build
+test-top-walk-end              An event and a completion offered in the first
+                               cycle of walk-done are accepted there, and a
+                               command written during the walk takes effect no
+                               earlier than W + N_VIS
+test-top-reset-traffic         Two resets in mid-traffic, each with flows idle,
+                               listed and as committed heads, a paused class, a
+                               deferred tenant, a granted flow whose post-grant
+                               event is held back, a grant in the FIFO and four
+                               commands queued, one of them a flush. Nothing
+                               survives the reset
+test-top-reset-walk            Reset again during the walk, and reset held for
+                               one cycle only
+test-top-first-access          AXI4-Lite read and write offered in cycle 0
+                               (accepted in cycle 1), and a grant in the first
+                               cycle it can be issued after the walk
+test-top-reset-traffic-paced   The same with a flow paced at 10 Mb/s waiting in
+                               the release list at each reset
+============================== ================================================
 
 8. Rate scenario
 ================
@@ -435,8 +487,10 @@ test-top-first-access  AXI4-Lite read and write offered in cycle 0 (accepted in
 The rate target is one grant per slot (212.5 M grants/s) with every flow
 backlogged, events at one per cycle and one command per 1,000 cycles.
 ``make rate-top`` measures it at the reduced build, in make test, over a
-window of 20,000 cycles after the warm-up, and prints grants per slot with
-the CNT_REPLAYS and CNT_BANK_STALLS counters on RATE lines. It fails only when
+window of 20,000 cycles that opens once the first event of every flow is
+visible, so that the model holds every flow backlogged, and prints grants per
+slot with the CNT_REPLAYS and CNT_BANK_STALLS counters on RATE lines. A RATE
+line also gives the grants issued and the flows granted before the window. It fails only when
 the run itself fails (a scoreboard mismatch, an assertion or the watchdog),
 never on the figure, and a missed figure stands in the known issues. The
 variants are listed in the following table, each also runnable as
@@ -448,6 +502,8 @@ Variant     Traffic
 uniform     64 tenants spread over 8 classes with all 4,096 flows backlogged
 one-tenant  Class 0 holds one tenant, every other flow in lower classes
 dominant    One tenant holds most of class 0's weight
+paced       The uniform layout with every fourth flow paced at 10 Gb/s
+            (rate-top-paced)
 =========== ====================================================================
 
 ``rate-top-full`` runs the uniform variant at the full build, outside make
