@@ -418,9 +418,10 @@ module nmt_ctl
   // --------------------------------------------------------------------------
   // Weight of the new inverse weight
   // --------------------------------------------------------------------------
+  // The divider holds its result until the next command starts it, which is
+  // after this command's effect, so the result is read in place.
   logic    recip_done;
   weight_t recip_weight;
-  weight_t new_weight;
 
   nmt_ctl_recip #(
       .WEIGHT_W(WEIGHT_W)
@@ -432,12 +433,6 @@ module nmt_ctl
       .done      (recip_done),
       .weight    (recip_weight)
   );
-
-  always_ff @(posedge clk) begin
-    if (recip_done) begin
-      new_weight <= recip_weight;
-    end
-  end
 
   // --------------------------------------------------------------------------
   // Weight sums the command would leave
@@ -678,13 +673,13 @@ module nmt_ctl
     flow_new        = '0;
     flow_new.added  = 1'b1;
     flow_new.tenant = ids.tenant;
-    flow_new.weight = new_weight;
+    flow_new.weight = recip_weight;
 
     tenant_new      = tenant_state;
     if (opcode == CMD_CFG_TENANT) begin
       tenant_new.configured = 1'b1;
       tenant_new.cls        = ids.cls[CLASS_ID_W-1:0];
-      tenant_new.weight     = new_weight;
+      tenant_new.weight     = recip_weight;
       tenant_new.sigma      = args[ARG_SIGMA];
     end else begin
       tenant_new.flow_count = tenant_state.flow_count + FLOW_COUNT_W'(1);
