@@ -153,9 +153,9 @@ rate-olist                 Operations per cycle and stall counts for one parent
 
 The other unit tests are listed in the following table.
 
-===================== ==========================================================
+===================== =========================================================
 Target                Drives and checks
-===================== ==========================================================
+===================== =========================================================
 test-common-ram       RAM wrapper read-during-write behaviour and the port-use
                       assertion
 test-common-ram-macro The same through the macro mapping of the wrapper
@@ -163,15 +163,22 @@ test-common-fifo      FIFO wrapper in traffic, with resets in mid-traffic
 test-common-sync      Synchronizer wrapper latency and reset value
 test-model-fluid      Fluid-share checker against hand-worked grant sequences,
                       including one that breaks the bound
-test-model-bucket     Token-bucket and pacing checker against hand-worked
-                      grant sequences, including ones that break the bounds
+test-model-bucket     Token-bucket and pacing checker against hand-worked grant
+                      sequences, including ones that break the bounds
 test-model-ref        Reference model self-test on hand-worked cases of the
                       specification, sections 5 to 7
 test-vtime-wrap       nmt_vtime with virtual times and tags preset near the
                       2^48 wrap: old tags behind by more than 2^22 + 1 units
-                      give S = V_p, leads below it give S = F, and rebase
-                      leads follow the same rule. Not yet written
-===================== ==========================================================
+                      give S = V_p, leads below it give S = F, and rebase leads
+                      follow the same rule. Not yet written
+test-evt-classify     Event classification of nmt_evt against a flow-state
+                      model over 30,000 cycles on 256 flows: events in 80% of
+                      cycles on hot flows across the table rows, bad ids,
+                      lengths and flags, adds, grants in 30% of cycles (also in
+                      the cycle of the flow's post-grant event), a reset in
+                      mid-traffic. Every error bit, job kind, due cycle and
+                      time base, and the one-cycle notice of every job
+===================== =========================================================
 
 3.3 Release list
 ----------------
@@ -507,7 +514,9 @@ paced       The uniform layout with every fourth flow paced at 10 Gb/s
 =========== ====================================================================
 
 ``rate-top-full`` runs the uniform variant at the full build, outside make
-test.
+test. ``rate-evt-coalesced`` runs the uniform variant with 64 flows, so that
+every event after the first of each flow is coalesced, and fails when its
+window holds no grant.
 
 9. Cover points
 ===============

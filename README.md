@@ -22,17 +22,20 @@ buckets, at one grant every two cycles of a 425 MHz clock.
 
 The block is under construction. Events, commands and completions enter
 through `rtl/nmt_top.sv` and grants leave it at both build sizes, checked
-grant by grant against the C reference model by the top-level tests. The main
-path is exact but slow: the scheduler applies inputs and decisions one at a
-time. `doc/known_issues.rst` lists every feature not yet built, every failing
-test and every missed target.
+grant by grant against the C reference model by the top-level tests, with
+pacing and tenant shaping through the release list. The main path is exact
+but slow: the scheduler applies inputs and decisions in logical order, with
+refills beside it, and the list engine runs the first step of its forwarding
+pipeline. `doc/known_issues.rst` lists every feature not yet built, every
+failing test and every missed target.
 
 | Unit | State |
 |---|---|
-| nmt_evt, nmt_sched | Built, in the top, serial scheduler (no decision pipeline yet) |
+| nmt_evt | Built, in the top; events checked and coalesced in their visibility cycle |
+| nmt_sched | Built, in the top; logical-order sequencer with a refill unit beside it (no decision pipeline yet) |
 | nmt_ctl | Built, in the top; configure tenant and add flow have effects, the other commands are refused |
-| nmt_olist, nmt_pool | Built, in the top as flow and tenant lists, own testbench against a C sorted-list model; one operation at a time per parent |
-| nmt_release | Built, own testbench; not yet in the top, so pacing and shaping are not scheduled |
+| nmt_olist, nmt_pool | Built, in the top as flow and tenant lists and in the release list, own testbench against a C sorted-list model; held descriptors and dirty sublists with one compare lane |
+| nmt_release | Built, in the top, own testbench |
 | nmt_csr, nmt_root, nmt_flowtab, nmt_vtime, nmt_shaper | Built, in the top, unit tests |
 | nmt_ram_1r1w, nmt_fifo, nmt_sync | Built, unit tests |
 
@@ -46,7 +49,9 @@ test and every missed target.
   with exact summaries, wrap-safe 24-bit keys, PUSH, DEQ with the clamp over
   an optional pending set, PUSH_DEQ, EXTRACT through a location table and
   DEQ_HEAD.
-- Release list with per-group buffers and a two-stage group-head selector.
+- Release list with per-group buffers and a two-stage group-head selector,
+  placing paced flows and shaped tenants in the logical timeline of the
+  scheduler.
 - AXI4-Lite register file with the 64.16 ns time base, slew without step,
   class configuration, command and result queues with exact effect cycles,
   command checks (weight limit, sigma rule, rate ranges), error status with
@@ -63,12 +68,13 @@ slot for the block.
 
 | Figure | Target | Result |
 |---|---|---|
-| Block grants per slot, 4,096 flows over 64 tenants | `make rate-top` | 0 grants in the 20,000-cycle window of each variant (uniform, one tenant, dominant), target missed |
-| Block decision spacing, 32 backlogged tenants in one class | `make test-top-heavy-tenant` | about one decision every 126 cycles (0.016 grants per slot) |
+| Block grants per slot, 4,096 flows over 64 tenants | `make rate-top` | 0.0219 uniform, 0.0218 one tenant, 0.0219 dominant, target 1.0 missed |
+| Block grants per slot, a quarter of the flows paced | `make rate-top-paced` | 0.0202, target 1.0 missed |
+| Block grants in a window of coalesced events, 64 flows | `make rate-evt-coalesced` | 122 grants, evt_ready never low |
 | List-engine operations per cycle, one parent, mixed weights | `make rate-olist` | 0.031, target 0.5 missed |
 | List-engine operations per cycle, one parent, clamp-heavy | `make rate-olist` | 0.048, target 0.5 missed |
-| List-engine operations per cycle, 64 parents | `make rate-olist` | 0.383, target 1.0 missed |
-| Reduced flow-list engine after synthesis | `make synth-unit-olist` | 525,297 cells, 66,799 flops, 352 macros (timing not reported), target 250,000 cells missed |
+| List-engine operations per cycle, 64 parents | `make rate-olist` | 0.614, target 1.0 missed |
+| Reduced flow-list engine after synthesis | `make synth-unit-olist` | 525,297 cells, 66,799 flops, 352 macros (before the held descriptors; timing not reported), target 250,000 cells missed |
 | Register file, slow corner after synthesis | `make synth-unit-csr` | 33,813 cells, +714.0 ps |
 | Tag unit (64 tenants), slow corner after synthesis | `make synth-unit-vtime` | 65,191 cells, +668 ps |
 | Shaper unit (64 tenants), slow corner after synthesis | `make synth-unit-shaper` | 53,412 cells, +837 ps |
