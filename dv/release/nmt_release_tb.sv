@@ -107,6 +107,7 @@ module nmt_release_tb;
   longint          cycle;
   int unsigned     pushed;
   int unsigned     released;
+  logic            perf_release_q;
   int unsigned     errors;
   int unsigned     late_count;
   int unsigned     blocked_cycles;
@@ -244,6 +245,7 @@ module nmt_release_tb;
              ));
       end
       if (rel_valid) released++;
+      if (rel_valid != perf_release_q) fail("release counter pulse does not match the release taken");
       if (perf_late) late_count++;
       if (perf_blocked) blocked_cycles++;
       if (perf_engine_stall) stall_cycles++;
@@ -251,6 +253,7 @@ module nmt_release_tb;
 
     // Next cycle
     cycle <= cycle + 1;
+    perf_release_q <= perf_release && rst_n;
     next_ns = time_ns + longint'($urandom_range(3, 1));
     if (scenario == "random" && $urandom_range(999) == 0) next_ns = next_ns + 40;
     time_ns <= next_ns;
