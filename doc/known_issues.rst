@@ -77,9 +77,13 @@ runs in make test and is reported there without failing the run.
        release routes need the time base of that cycle. The last 2,048
        cycles are kept, and an older cycle's time is counted back from the
        present with the time increment, which is exact only while the
-       increment has not changed since that cycle. A slew of the increment
-       during a lag of more than 2,048 cycles can therefore place a release
-       time wrongly. An assertion bounds the lag at 2^24 cycles.
+       increment has not changed since that cycle. The release list follows
+       the scheduler's logical cycle, with the exact time of the last 16
+       cycles it was given and steps of powers of two of the increment across
+       gaps. A slew of the increment inside a lag of more than 16 given
+       cycles, or of more than 2,047 cycles for a job, can therefore place a
+       due cycle or a release time wrongly. An assertion bounds the lag at
+       2^24 cycles.
    * - Commands not built
      - CMD_REMOVE_FLOW, CMD_MOVE_FLOW, CMD_SET_FLOW_WEIGHT, CMD_SET_FLOW_RATE,
        CMD_SET_TENANT_WEIGHT, CMD_SET_TENANT_RATE and CMD_FLUSH_TENANT run
@@ -107,10 +111,18 @@ runs in make test and is reported there without failing the run.
        (test-top-release-flows, test-top-release-tenants). The release order
        is never wrong, only late.
    * - Release list timing and size
-     - Not measured. make synth-unit-release (the unit without the list
-       engine, reduced size) did not finish in this landing. The push path
-       starts at the input ports and may not fit one 425 MHz cycle, and the
-       group buffers are estimated at about 110,000 flops at the full size.
+     - Missed. make synth-unit-release (the unit without the list engine,
+       reduced size) gives 176,478 cells and 13,090 flops with worst setup
+       slack -1,275.0 ps at the slow corner and 8,106 failing endpoints at
+       425 MHz. The worst path runs from the pushed release time to the
+       group-buffer insert. The list-time step and the multiply of the time
+       history of nmt_sched are not timed.
+   * - Release routes not covered
+     - The pacing advance of a grant is applied at the flow's post-grant
+       event, which is exact unless the pacing rate changes while the flow is
+       in service. A tenant's shaped flag comes only from configure tenant,
+       because set tenant rate is not built. A removal pending at a release
+       is not handled, because remove is not built.
    * - List engine rate
      - Missed. make rate-olist measures 0.031 operations per cycle for the
        mixed-weight stream and 0.048 for the clamp-heavy stream on one parent

@@ -75,6 +75,7 @@ slot for the block.
 | List-engine operations per cycle, one parent, clamp-heavy | `make rate-olist` | 0.048, target 0.5 missed |
 | List-engine operations per cycle, 64 parents | `make rate-olist` | 0.614, target 1.0 missed |
 | Reduced flow-list engine after synthesis | `make synth-unit-olist` | 525,297 cells, 66,799 flops, 352 macros (before the held descriptors; timing not reported), target 250,000 cells missed |
+| Release list without its engine (64 tenants), slow corner after synthesis | `make synth-unit-release` | 176,478 cells, -1,275.0 ps, timing at 425 MHz missed |
 | Register file, slow corner after synthesis | `make synth-unit-csr` | 33,813 cells, +714.0 ps |
 | Tag unit (64 tenants), slow corner after synthesis | `make synth-unit-vtime` | 65,191 cells, +668 ps |
 | Shaper unit (64 tenants), slow corner after synthesis | `make synth-unit-shaper` | 53,412 cells, +837 ps |
