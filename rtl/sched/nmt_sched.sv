@@ -434,6 +434,7 @@ module nmt_sched
   // A tenant keeps its tags when it goes to the release list, and is tagged
   // again at its release.
   tag_t                       listed_finish_q;
+  logic                       class_tagged_q;
 
   // --------------------------------------------------------------------------
   // Logical cycle and its time base
@@ -764,6 +765,21 @@ module nmt_sched
         sh.req_ctx         = CTX_W'(CTX_WAIT);
       end
 
+      // The tenant's own tag needs only its record and the head length, so
+      // an inactive tenant is tagged right behind its flow.
+      SQ_EV_TAG: begin
+        if ((record_q.phase == TENANT_INACTIVE) && !request_done_q) begin
+          vt.req_valid       = 1'b1;
+          vt.req_op          = VT_TAG;
+          vt.req_level       = VT_CLASS;
+          vt.req_parent      = tenant_id_t'(record_q.cls);
+          vt.req_tag         = record_q.finish;
+          vt.req_len         = event_q.len;
+          vt.req_inv_weight  = record_q.inv_weight;
+          vt.req_new_backlog = 1'b1;
+        end
+      end
+
       SQ_EV_RETAG: begin
         vt.req_valid       = 1'b1;
         vt.req_op          = VT_TAG;
@@ -793,16 +809,6 @@ module nmt_sched
         ft_evt.write_len_en       = 1'b1;
         ft_evt.write_status.state = becomes_head ? FS_HEAD : FS_LISTED;
         ft_evt.rekey_wr_valid     = phase_0;
-        if (phase_0 && (record_q.phase == TENANT_INACTIVE)) begin
-          vt.req_valid       = 1'b1;
-          vt.req_op          = VT_TAG;
-          vt.req_level       = VT_CLASS;
-          vt.req_parent      = tenant_id_t'(record_q.cls);
-          vt.req_tag         = record_q.finish;
-          vt.req_len         = event_q.len;
-          vt.req_inv_weight  = record_q.inv_weight;
-          vt.req_new_backlog = 1'b1;
-        end
       end
 
       SQ_EV_IDLE: begin
@@ -1104,12 +1110,16 @@ module nmt_sched
         end
 
         SQ_EV_TAG: begin
-          if (vtime_waited) begin
+          if (vt.req_valid && vt.req_ready) begin
+            request_done_q <= 1'b1;
+          end
+          if (vtime_waited && ((record_q.phase != TENANT_INACTIVE) || request_done_q)) begin
             state_q <= SQ_EV_WRITE;
           end
         end
 
         SQ_EV_WRITE: begin
+          request_done_q <= 1'b0;
           if (phase_0) begin
             if (record_q.phase == TENANT_INACTIVE) begin
               state_q <= SQ_ACT_TAG;
@@ -1136,7 +1146,7 @@ module nmt_sched
         // negative. A refill outcome waits with the release time of the
         // last grant unless that time is due.
         SQ_ACT_TAG: begin
-          if (vtime_waited) begin
+          if (vtime_waited || class_tagged_q) begin
             if (activation_q && record_q.shaped) begin
               state_q <= SQ_ACT_FILL;
             end else if (!activation_q && (job_kind_q == JOB_OUTCOME) && record_q.shaped &&
@@ -1271,7 +1281,8 @@ module nmt_sched
   // --------------------------------------------------------------------------
   always_ff @(posedge clk) begin
     if (take_command || take_outcome || take_release || take_event || take_decision) begin
-      activation_q <= 1'b0;
+      activation_q   <= 1'b0;
+      class_tagged_q <= 1'b0;
     end
     if (time_load_q) begin
       job_now_q <= front_time;
@@ -1387,6 +1398,11 @@ module nmt_sched
       end
 
       SQ_EV_WRITE: begin
+        if (vtime_waited) begin
+          listed_finish_q <= vt.rsp_finish;
+          vtime_key_q     <= vt.rsp_start_key;
+          class_tagged_q  <= 1'b1;
+        end
         if (phase_0) begin
           status_q.state <= becomes_head ? FS_HEAD : FS_LISTED;
           activation_q   <= record_q.phase == TENANT_INACTIVE;
