@@ -54,7 +54,6 @@ module nmt_sched
   localparam int unsigned LEVEL_W = $clog2(OUTCOME_DEPTH + 1);
   localparam int unsigned CLASS_COUNT_W = TENANT_ID_W + 1;
   localparam int unsigned PACE_SHIFT_W = RELEASE_FRAC_W - TIME_FRAC_W;
-  localparam int unsigned SHORT_FRAME_SHIFT = 6;
 
   typedef logic [TENANT_ADDR_W-1:0] tenant_addr_t;
   typedef logic [CLASS_COUNT_W-1:0] class_count_t;
@@ -93,13 +92,7 @@ module nmt_sched
     SQ_DC_GRANT,
     SQ_DC_CHARGE,
     SQ_RF_READ,
-    SQ_RF_VTIME,
-    SQ_RF_DEQ,
-    SQ_RF_RESULT,
-    SQ_RF_RETURN,
-    SQ_RF_FLOW,
     SQ_RF_RECORD,
-    SQ_RF_HEAD,
     SQ_WRITE_BACK
   } seq_state_e;
 
@@ -191,11 +184,7 @@ module nmt_sched
       .wr_data(table_wr_data)
   );
 
-  // The record waits for the bucket outcome of its grant before it is
-  // written back.
-  logic grant_pending_q;
-
-  assign table_wr_en   = walking_q || (init_done && state_q == SQ_WRITE_BACK && !grant_pending_q);
+  assign table_wr_en   = walking_q || (init_done && state_q == SQ_WRITE_BACK);
   assign table_wr_addr = walking_q ? walk_addr_q : tenant_addr_t'(tenant_q);
   assign table_wr_data = walking_q ? '0 : record_q;
 
@@ -306,11 +295,132 @@ module nmt_sched
   assign tenants_quiet = tenants_flight_q == '0;
 
   // --------------------------------------------------------------------------
+  // Refills in flight
+  // --------------------------------------------------------------------------
+  // A refill runs beside later jobs. A job on a tenant whose refill is in
+  // flight waits for the refill's record change, and nothing visible at or
+  // after a refill's outcome cycle is applied before that outcome is queued.
+  localparam int unsigned PROBE_COMMAND = 0;
+  localparam int unsigned PROBE_OUTCOME = 1;
+  localparam int unsigned PROBE_EVENT = 2;
+  localparam int unsigned PROBE_RELEASE = 3;
+  localparam int unsigned PROBES = 4;
+
+  logic            take_decision;
+  logic            refill_post;
+  refill_request_t refill_request;
+  logic            refill_room;
+  tenant_id_t      probe_tenant       [PROBES];
+  logic            probe_busy         [PROBES];
+  logic            refill_late;
+  cycle_t          refill_late_due;
+  logic            result_valid;
+  refill_result_t  result;
+  logic            result_done;
+  refill_result_t  result_q;
+  logic            result_job_q;
+  logic            event_held_q;
+  tenant_id_t      held_tenant_q;
+  logic            refill_vt_valid;
+  logic            refill_vt_ready;
+  vtime_op_e       refill_vt_op;
+  tenant_id_t      refill_vt_parent;
+  len_t            refill_vt_len;
+  sigma_t          refill_vt_sigma;
+  key_t            refill_vt_key;
+  logic            refill_vt_wait;
+  logic            refill_list_valid;
+  logic            refill_list_ready;
+  olist_op_e       refill_list_op;
+  tenant_id_t      refill_list_parent;
+  olist_entry_t    refill_list_entry;
+  key_t            refill_list_key;
+  logic            refill_rd_valid;
+  logic            refill_rd_ready;
+  flow_id_t        refill_rd_flow;
+  logic            refill_wr_valid;
+  logic            refill_wr_ready;
+  flow_id_t        refill_wr_flow;
+  flow_status_t    refill_wr_status;
+  logic            refill_deferral;
+  tenant_id_t      refill_tenant;
+  logic            refill_port_wait;
+  logic            seq_vt_valid;
+  logic            seq_list_valid;
+  logic            seq_tags_valid;
+
+  assign probe_tenant[PROBE_COMMAND] = command_head.tenant;
+  assign probe_tenant[PROBE_OUTCOME] = outcome_head.tenant;
+  assign probe_tenant[PROBE_EVENT]   = (state_q == SQ_EV_TENANT) ? tenant_q : held_tenant_q;
+  assign probe_tenant[PROBE_RELEASE] = tenant_id_t'(rel.rel_id);
+
+  nmt_sched_refill #(
+      .DEPTH (REFILL_DEPTH),
+      .PROBES(PROBES)
+  ) u_refill (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .now                (now_q),
+      .reserve_valid      (take_decision),
+      .reserve_start      (now_q),
+      .post_valid         (refill_post),
+      .post_fill          (state_q == SQ_DC_TENANT),
+      .post               (refill_request),
+      .post_room          (refill_room),
+      .bucket_valid       (sh.rsp_valid && (sh.rsp_ctx == CTX_W'(CTX_GRANT))),
+      .bucket_wait        (sh.rsp_wait),
+      .bucket_release     (grant_release_t'(sh.rsp_release)),
+      .probe_tenant       (probe_tenant),
+      .probe_busy         (probe_busy),
+      .late               (refill_late),
+      .late_due           (refill_late_due),
+      .result_valid       (result_valid),
+      .result             (result),
+      .result_done        (result_done),
+      .vt_req_valid       (refill_vt_valid),
+      .vt_req_ready       (refill_vt_ready),
+      .vt_req_op          (refill_vt_op),
+      .vt_req_parent      (refill_vt_parent),
+      .vt_req_len         (refill_vt_len),
+      .vt_req_sigma       (refill_vt_sigma),
+      .vt_req_key         (refill_vt_key),
+      .vt_req_wait        (refill_vt_wait),
+      .vt_rsp_valid       (vt.rsp_valid && (vt.rsp_ctx == CTX_W'(CTX_REFILL))),
+      .vt_rsp_start_key   (vt.rsp_start_key),
+      .list_req_valid     (refill_list_valid),
+      .list_req_ready     (refill_list_ready),
+      .list_req_op        (refill_list_op),
+      .list_req_parent    (refill_list_parent),
+      .list_req_entry     (refill_list_entry),
+      .list_req_key       (refill_list_key),
+      .list_rsp_valid     (flows.rsp_valid && (flows.rsp_op == OL_DEQ)),
+      .list_rsp_status    (flows.rsp_status),
+      .list_rsp_entry     (flows.rsp_entry),
+      .list_rsp_key       (flows.rsp_key),
+      .flow_rd_valid      (refill_rd_valid),
+      .flow_rd_ready      (refill_rd_ready),
+      .flow_rd_flow       (refill_rd_flow),
+      .flow_rsp_valid     (ft_sched.refill_rsp_valid),
+      .flow_rsp_status    (ft_sched.refill_rsp_status),
+      .flow_rsp_len       (ft_sched.refill_rsp_len),
+      .flow_rsp_finish    (ft_evt.rekey_rsp_tags.finish),
+      .flow_rsp_inv_weight(ft_evt.rekey_rsp_tags.inv_weight),
+      .flow_wr_valid      (refill_wr_valid),
+      .flow_wr_ready      (refill_wr_ready),
+      .flow_wr_flow       (refill_wr_flow),
+      .flow_wr_status     (refill_wr_status),
+      .deferral_taken     (refill_deferral),
+      .tenant             (refill_tenant),
+      .port_wait          (refill_port_wait)
+  );
+
+  // --------------------------------------------------------------------------
   // Job choice
   // --------------------------------------------------------------------------
   // Inputs are applied in visibility order and, within one cycle, command,
   // refill outcomes, event, decision. A decision is issued only when nothing
-  // visible at or before its cycle is still waiting.
+  // visible at or before its cycle is still waiting. Refill results are
+  // written first, because later jobs on their tenants wait for them.
   logic   command_due;
   logic   event_due;
   logic   outcome_due;
@@ -319,10 +429,22 @@ module nmt_sched
   logic   command_before_event;
   logic   command_first;
   logic   outcome_first;
+  logic   pick_command;
+  logic   pick_outcome;
+  logic   pick_event;
+  logic   pick_release;
+  logic   release_blocked;
+  logic   command_blocked;
+  logic   outcome_blocked;
+  logic   event_blocked;
+  logic   job_open;
+  logic   take_result;
+  logic   take_resume;
   logic   take_command;
   logic   take_outcome;
   logic   take_event;
-  logic   take_decision;
+  logic   interlock_wait;
+  logic   decision_wait;
   logic   idle;
 
   // Releases come after the command and the refill outcomes of their cycle
@@ -336,14 +458,100 @@ module nmt_sched
   cycle_t release_bound;
 
   assign release_bound = rel.rel_valid ? rel.rel_cycle : rel.horizon;
-  assign release_due = rel.rel_valid && cycle_le(rel.rel_cycle, now_q);
+  assign release_due   = rel.rel_valid && cycle_le(rel.rel_cycle, now_q);
+
+  // Class key lag
+  // A decision reads the class virtual time D_V charges back, which is exact
+  // only once the previous decision's class charge has landed in the tag
+  // unit, so a decision waits out the charge latency.
+  localparam int unsigned CHARGE_WAIT_W = $clog2(VT_LATENCY + 1);
+
+  logic [CHARGE_WAIT_W-1:0] charge_wait_q;
+  logic                     class_charge;
+
+  assign class_charge = seq_vt_valid && (state_q == SQ_DC_GRANT);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      charge_wait_q <= '0;
+    end else if (class_charge) begin
+      charge_wait_q <= CHARGE_WAIT_W'(VT_LATENCY);
+    end else if (charge_wait_q != '0) begin
+      charge_wait_q <= charge_wait_q - CHARGE_WAIT_W'(1);
+    end
+  end
+
+  // Decision in flight
+  // After a decision is issued the sequencer goes on with later jobs while
+  // the class request is answered, except jobs that could touch the chosen
+  // tenant or the class virtual time of the decision: commands, outcomes of
+  // the class, and events for a tenant of the class that is listed or
+  // inactive. The answer is completed as a job of its own.
+  logic       dc_pending_q;
+  class_id_t  class_q;
+  logic       tenants_done;
+  logic       dc_answered_q;
+  tenant_id_t dc_tenant_q;
+  cycle_t     dc_time_q;
+  time_t      dc_now_q;
+  class_id_t  tenant_class_q   [NUM_TENANTS];
+  logic       tenant_away_q    [NUM_TENANTS];
+  logic       take_continue;
+  logic       outcome_in_class;
+  logic       event_in_class;
+  logic       release_in_class;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dc_pending_q  <= 1'b0;
+      dc_answered_q <= 1'b0;
+    end else begin
+      if (take_decision) begin
+        dc_pending_q <= 1'b1;
+      end
+      if (tenants_done) begin
+        dc_answered_q <= 1'b1;
+      end
+      if (take_continue) begin
+        dc_pending_q  <= 1'b0;
+        dc_answered_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take_decision) begin
+      dc_time_q <= now_q;
+      dc_now_q  <= regs.time_now;
+    end
+    if (tenants_done) begin
+      dc_tenant_q <= tenant_id_t'(tenants.rsp_entry.id);
+    end
+  end
+
+  // Class and refill phase of every tenant, written with the tenant table
+  always_ff @(posedge clk) begin
+    if (table_wr_en) begin
+      tenant_class_q[table_wr_addr] <= table_wr_data.cls;
+      tenant_away_q[table_wr_addr]  <= (table_wr_data.phase == TENANT_REFILLING) ||
+          (table_wr_data.phase == TENANT_DEFERRED) || (table_wr_data.phase == TENANT_WAITING);
+    end
+  end
+
+  assign outcome_in_class = dc_pending_q &&
+      (tenant_class_q[tenant_addr_t'(outcome_head.tenant)] == class_q);
+  assign release_in_class = dc_pending_q && (rel.rel_kind == REL_TENANT) &&
+      (tenant_class_q[tenant_addr_t'(rel.rel_id)] == class_q);
+  assign event_in_class = dc_pending_q &&
+      (tenant_class_q[tenant_addr_t'(probe_tenant[PROBE_EVENT])] == class_q) &&
+      !tenant_away_q[tenant_addr_t'(probe_tenant[PROBE_EVENT])];
 
   assign idle = (state_q == SQ_IDLE) && init_done;
   assign event_due = evq.event_valid && cycle_le(evq.event_head.due, now_q);
   assign outcome_due = outcome_valid && cycle_le(outcome_head.due, now_q);
   assign command_due = command_valid && cycle_le(command_head.due, now_q);
-  assign caught_up = !event_due && !outcome_due && !command_due && !evq.event_arriving &&
-      !release_due && !cycle_le(
+  assign caught_up = !event_due && !outcome_due && !command_due && !event_held_q &&
+      !evq.event_arriving && !release_due && !cycle_le(
       release_bound, now_q
   );
 
@@ -375,23 +583,51 @@ module nmt_sched
       rel.rel_cycle, evq.event_head.due
   ));
 
-  assign take_command = idle && command_due && command_first && cycle_le(
-      command_head.due, release_bound
-  );
-  assign take_outcome = idle && outcome_due && outcome_first && cycle_le(
-      outcome_head.due, release_bound
-  );
-  assign take_release = idle && release_due && release_first;
-  assign take_event = idle && event_due && event_first && !cycle_le(
-      release_bound, evq.event_head.due
-  );
-  assign take_decision = idle && caught_up && root.take_valid && tenants_quiet &&
-      evq.grant_room && (outcome_level < LEVEL_W'(OUTCOME_DEPTH - 1));
+  assign pick_command = command_due && command_first && cycle_le(command_head.due, release_bound);
+  assign pick_outcome = outcome_due && outcome_first && cycle_le(outcome_head.due, release_bound);
+  assign pick_release = release_due && release_first;
+  assign pick_event = event_due && event_first && !cycle_le(release_bound, evq.event_head.due);
+
+  assign command_blocked = dc_pending_q || probe_busy[PROBE_COMMAND] || (refill_late && cycle_le(
+      refill_late_due, command_head.due
+  ));
+  assign outcome_blocked = probe_busy[PROBE_OUTCOME] || outcome_in_class;
+  assign release_blocked = release_in_class ||
+      ((rel.rel_kind == REL_TENANT) && probe_busy[PROBE_RELEASE]) ||
+      (refill_late && cycle_le(
+      refill_late_due, rel.rel_cycle
+  ));
+  assign event_blocked = refill_late && cycle_le(refill_late_due, evq.event_head.due);
+
+  // Every job starts at most one refill, so one free entry at its start is
+  // enough.
+  assign take_result = idle && result_valid;
+  assign take_continue = idle && !result_valid && dc_answered_q;
+  assign job_open = idle && !result_valid && !dc_answered_q && refill_room;
+  assign take_resume = job_open && event_held_q && !probe_busy[PROBE_EVENT] && !event_in_class;
+  assign take_command = job_open && !event_held_q && pick_command && !command_blocked;
+  assign take_outcome = job_open && !event_held_q && pick_outcome && !outcome_blocked;
+  assign take_release = job_open && !event_held_q && pick_release && !release_blocked;
+  assign take_event = job_open && !event_held_q && pick_event && !event_blocked;
+  assign take_decision = job_open && !dc_pending_q && caught_up && !refill_late &&
+      (charge_wait_q == '0) &&
+      root.take_valid &&
+      tenants_quiet && evq.grant_room &&
+      (outcome_level < LEVEL_W'(OUTCOME_DEPTH - 1 - REFILL_DEPTH));
 
   assign command_pop = take_command;
   assign evq.event_pop = take_event;
   assign outcome_pop = take_outcome;
   assign rel.rel_ready = take_release;
+
+  // Cycles in which the sequencer could start a job but a refill holds it
+  assign interlock_wait = idle && !take_result && !take_continue && !take_resume && !take_command &&
+      !take_outcome && !take_event && !take_decision &&
+      (event_held_q || !refill_room || (pick_command && command_blocked) ||
+       (pick_outcome && outcome_blocked) || (pick_event && event_blocked) ||
+       (pick_release && release_blocked) ||
+       (caught_up && refill_late));
+  assign decision_wait = interlock_wait && root.take_valid && evq.grant_room;
 
   // --------------------------------------------------------------------------
   // Job registers
@@ -407,12 +643,9 @@ module nmt_sched
   flow_status_t               status_q;
   flow_tags_t                 tags_q;
   logic                       refill_after_q;
-  logic                       refill_decision_q;
-  class_id_t                  class_q;
   sigma_t                     class_sigma_q;
   key_t                       class_clamp_q;
   key_t                       vtime_key_q;
-  olist_entry_t               found_q;
   cmd_op_e                    cmd_op_q;
   class_id_t                  cmd_class_q;
   inv_weight_t                cmd_inv_weight_q;
@@ -422,7 +655,7 @@ module nmt_sched
   logic         [BURST_W-1:0] cmd_burst_q;
   inv_rate_t                  cmd_pace_q;
   logic                       request_done_q;
-  class_count_t               class_count_q     [CLASSES];
+  class_count_t               class_count_q    [CLASSES];
 
   // Pacing and token waits
   len_t                       served_len_q;
@@ -523,49 +756,15 @@ module nmt_sched
   assign becomes_head_read = (table_rd_data.phase == TENANT_INACTIVE) ||
       ((table_rd_data.phase == TENANT_WAITING) && !table_rd_data.head_valid);
 
-  // --------------------------------------------------------------------------
-  // Deferral test
-  // --------------------------------------------------------------------------
-  // The granted flow h could be the next head when nothing is listed, when it
-  // alone would be eligible, or when its shortest next frame would win.
-  logic deferral;
-  key_t head_finish_key;
-  key_t head_short_key;
-  tag_t head_short_finish;
-
-  assign head_finish_key = tag_key(record_q.head_finish);
-  assign head_short_finish = record_q.head_finish +
-      (tag_t'(record_q.head_inv_weight) << SHORT_FRAME_SHIFT);
-  assign head_short_key = tag_key(head_short_finish);
-
-  always_comb begin
-    deferral = 1'b0;
-    if (flows.rsp_status != OLS_OK) begin
-      deferral = 1'b1;
-    end else if (key_lt(vtime_key_q, flows.rsp_key) && key_lt(head_finish_key, flows.rsp_key)) begin
-      deferral = 1'b1;
-    end else if (key_le(
-            head_finish_key, flows.rsp_key
-        ) && key_lt(
-            head_short_key, flows.rsp_entry.rank
-        )) begin
-      deferral = 1'b1;
-    end
-  end
-
-  // --------------------------------------------------------------------------
   // Requests
   // --------------------------------------------------------------------------
   logic phase_0;
   logic phase_1;
   logic vtime_waited;
-  logic flows_done;
-  logic tenants_done;
 
   assign phase_0      = ft_evt.phase == PHASE_0;
   assign phase_1      = ft_cmd.phase == PHASE_1;
   assign vtime_waited = vt.rsp_valid && (vt.rsp_ctx == CTX_WAIT);
-  assign flows_done   = flows.rsp_valid && (flows.rsp_op == OL_DEQ);
   assign tenants_done = tenants.rsp_valid && (tenants.rsp_op == OL_DEQ);
 
   always_comb begin
@@ -689,7 +888,10 @@ module nmt_sched
     evq.grant.flow            = record_q.head_flow;
     evq.grant.cls             = class_q;
     evq.grant.len             = record_q.head_len;
-    evq.grant.time_ns         = job_now_q[TIME_W-1:TIME_FRAC_W];
+    evq.grant.time_ns         = dc_now_q[TIME_W-1:TIME_FRAC_W];
+
+    // The root takes the length of a decision in the cycle of its answer
+    root.charge_valid         = tenants_done;
 
     // Decision: class DEQ with the lagged class key
     if (take_decision) begin
@@ -867,11 +1069,7 @@ module nmt_sched
         end
       end
 
-      SQ_DC_RESULT: begin
-        table_rd_en       = tenants_done;
-        table_rd_addr     = tenant_addr_t'(tenants.rsp_entry.id);
-        root.charge_valid = tenants_done;
-      end
+      SQ_DC_RESULT: table_rd_en = 1'b1;
 
       SQ_DC_GRANT: begin
         ft_sched.grant_valid = phase_0;
@@ -893,52 +1091,57 @@ module nmt_sched
       end
 
       SQ_DC_CHARGE: begin
-        vt.req_valid = 1'b1;
-        vt.req_op    = VT_CHARGE;
-        vt.req_len   = record_q.head_len;
-        vt.req_sigma = record_q.sigma;
         sh.req_valid = 1'b1;
         sh.req_op    = SH_FILL;
+        sh.req_now   = dc_now_q;
         sh.req_ctx   = CTX_W'(CTX_GRANT);
       end
 
-      SQ_RF_READ: vt.req_valid = 1'b1;
-
-      SQ_RF_DEQ: begin
-        flows.dec_valid = !request_done_q;
-        flows.dec_op    = OL_DEQ;
-      end
-
-      SQ_RF_RESULT: begin
-        if (flows_done && (flows.rsp_status == OLS_OK) && !(refill_decision_q && deferral)) begin
-          vt.req_valid = 1'b1;
-          vt.req_op    = VT_CLAMP;
-          vt.req_key   = flows.rsp_key;
-          vt.req_ctx   = CTX_W'(CTX_NONE);
-        end
-      end
-
-      SQ_RF_RETURN: begin
-        flows.dec_valid = 1'b1;
-        flows.dec_op    = OL_PUSH;
-        flows.dec_entry = found_q;
-      end
-
-      SQ_RF_FLOW: begin
-        ft_sched.refill_rd_valid = phase_0;
-        ft_sched.refill_rd_flow  = flow_id_t'(found_q.id);
-        ft_evt.rekey_rd_valid    = phase_0;
-        ft_evt.rekey_rd_flow     = flow_id_t'(found_q.id);
-      end
-
-      SQ_RF_HEAD: begin
-        ft_sched.refill_wr_valid        = phase_0;
-        ft_sched.refill_wr_flow         = flow_id_t'(found_q.id);
-        ft_sched.refill_wr_status.state = FS_HEAD;
-      end
+      SQ_RF_READ: table_rd_en = 1'b1;
 
       default: ;
     endcase
+
+    // Refill requests on ports that the sequencer leaves free
+    seq_vt_valid = vt.req_valid;
+    if (!seq_vt_valid && refill_vt_valid) begin
+      vt.req_valid      = 1'b1;
+      vt.req_op         = refill_vt_op;
+      vt.req_level      = VT_TENANT;
+      vt.req_parent     = refill_vt_parent;
+      vt.req_len        = refill_vt_len;
+      vt.req_sigma      = refill_vt_sigma;
+      vt.req_key        = refill_vt_key;
+      vt.req_parent_new = refill_vt_parent;
+      vt.req_ctx        = refill_vt_wait ? CTX_W'(CTX_REFILL) : CTX_W'(CTX_NONE);
+    end
+    refill_vt_ready = !seq_vt_valid && vt.req_ready && init_done;
+
+    seq_list_valid  = flows.dec_valid;
+    if (!seq_list_valid && refill_list_valid) begin
+      flows.dec_valid  = 1'b1;
+      flows.dec_op     = refill_list_op;
+      flows.dec_parent = refill_list_parent;
+      flows.dec_entry  = refill_list_entry;
+      flows.dec_key    = refill_list_key;
+    end
+    refill_list_ready = !seq_list_valid && flows.dec_ready && init_done;
+
+    seq_tags_valid    = ft_evt.rekey_rd_valid;
+    refill_rd_ready   = phase_0 && !seq_tags_valid && init_done;
+    if (refill_rd_valid && refill_rd_ready) begin
+      ft_sched.refill_rd_valid = 1'b1;
+      ft_sched.refill_rd_flow  = refill_rd_flow;
+      ft_evt.rekey_rd_valid    = 1'b1;
+      ft_evt.rekey_rd_flow     = refill_rd_flow;
+    end
+
+    refill_wr_ready = phase_0 && init_done;
+    if (refill_wr_valid && refill_wr_ready) begin
+      ft_sched.refill_wr_valid  = 1'b1;
+      ft_sched.refill_wr_flow   = refill_wr_flow;
+      ft_sched.refill_wr_status = refill_wr_status;
+    end
 
     // The sequencer state is not reset before the first reset edge, so no
     // request leaves until the walk has ended.
@@ -965,42 +1168,72 @@ module nmt_sched
   end
 
   assign outcome_in.tenant = tenant_q;
-  assign outcome_in.due    = job_time_q + cycle_t'(N_REF);
+  assign outcome_in.due = result_q.start + cycle_t'(N_REF);
+
+  // Refill results and the refills that jobs start
+  // A decision starts its refill as soon as the record of the chosen tenant
+  // is read, so that the V_t charge goes ahead of the grant.
+  assign outcome_push = init_done && (state_q == SQ_WRITE_BACK) && result_job_q &&
+      !result_q.deferred;
+  assign result_done = init_done && (state_q == SQ_WRITE_BACK) && result_job_q;
 
   always_comb begin
-    outcome_push = 1'b0;
-    if (state_q == SQ_RF_RESULT && flows_done && flows.rsp_status != OLS_OK && !refill_decision_q) begin
-      outcome_push = 1'b1;
-    end
-    if (state_q == SQ_RF_HEAD && phase_0) begin
-      outcome_push = 1'b1;
-    end
+    refill_post                    = 1'b0;
+    refill_request                 = '0;
+    refill_request.tenant          = tenant_q;
+    refill_request.start           = (state_q == SQ_DC_TENANT) ? dc_time_q : job_time_q;
+    refill_request.decision        = state_q == SQ_DC_TENANT;
+    refill_request.head_flow       = table_rd_data.head_flow;
+    refill_request.head_len        = table_rd_data.head_len;
+    refill_request.head_finish     = table_rd_data.head_finish;
+    refill_request.head_inv_weight = table_rd_data.head_inv_weight;
+    refill_request.sigma           = table_rd_data.sigma;
+    unique case (state_q)
+      SQ_DC_TENANT: refill_post = 1'b1;
+      SQ_EV_IDLE: refill_post = phase_0 && refill_after_q;
+      SQ_EV_PUSH: refill_post = flows.dec_ready && refill_after_q;
+      SQ_EV_LIST: refill_post = rel.push_ready && refill_after_q;
+      SQ_OC_CHOOSE:
+      refill_post = !table_rd_data.head_valid && (table_rd_data.flow_count != '0) &&
+          (job_kind_q != JOB_RELEASE);
+      default: ;
+    endcase
     if (!init_done) begin
-      outcome_push = 1'b0;
+      refill_post = 1'b0;
     end
   end
 
   // --------------------------------------------------------------------------
   // Sequencer
   // --------------------------------------------------------------------------
+  logic class_listing;
+
+  assign class_listing = (state_q == SQ_ACT_PUSH) && tenants.dec_ready;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state_q         <= SQ_IDLE;
-      request_done_q  <= 1'b0;
-      grant_pending_q <= 1'b0;
+      state_q        <= SQ_IDLE;
+      request_done_q <= 1'b0;
+      result_job_q   <= 1'b0;
+      event_held_q   <= 1'b0;
       for (int unsigned index = 0; index < CLASSES; index++) begin
         class_count_q[index] <= '0;
       end
     end else begin
-      if (state_q == SQ_DC_CHARGE) begin
-        grant_pending_q <= 1'b1;
-      end else if (sh.rsp_valid && (sh.rsp_ctx == CTX_W'(CTX_GRANT))) begin
-        grant_pending_q <= 1'b0;
-      end
       unique case (state_q)
         SQ_IDLE: begin
           request_done_q <= 1'b0;
-          if (take_command) begin
+          result_job_q   <= take_result;
+          if (take_resume) begin
+            event_held_q <= 1'b0;
+          end
+          if (take_result) begin
+            state_q <= SQ_RF_READ;
+          end else if (take_continue) begin
+            state_q <= SQ_DC_RESULT;
+          end else if (take_resume) begin
+            state_q <= (job_kind_q == JOB_RELEASE) ? SQ_RL_LOOKUP : SQ_EV_LOOKUP;
+          end else if (take_command) begin
             state_q <= SQ_CMD_READ;
           end else if (take_outcome) begin
             state_q <= SQ_OC_TENANT;
@@ -1008,8 +1241,6 @@ module nmt_sched
             state_q <= (rel.rel_kind == REL_TENANT) ? SQ_OC_TENANT : SQ_RL_LOOKUP;
           end else if (take_event) begin
             state_q <= SQ_EV_LOOKUP;
-          end else if (take_decision) begin
-            state_q <= SQ_DC_RESULT;
           end
         end
 
@@ -1017,7 +1248,7 @@ module nmt_sched
         SQ_CMD_READ: state_q <= SQ_CMD_VTIME;
 
         SQ_CMD_VTIME: begin
-          if (vt.req_valid && vt.req_ready) begin
+          if (seq_vt_valid && vt.req_ready) begin
             request_done_q <= 1'b1;
           end
           if (vtime_waited) begin
@@ -1065,10 +1296,20 @@ module nmt_sched
           end
         end
 
-        SQ_EV_TENANT: state_q <= SQ_EV_CLASSIFY;
+        // A tenant with a refill in flight holds its events, and the
+        // sequencer writes refill results meanwhile.
+        SQ_EV_TENANT: begin
+          if (probe_busy[PROBE_EVENT] || event_in_class) begin
+            event_held_q  <= 1'b1;
+            held_tenant_q <= tenant_q;
+            state_q       <= SQ_IDLE;
+          end else begin
+            state_q <= SQ_EV_CLASSIFY;
+          end
+        end
 
         SQ_EV_CLASSIFY: begin
-          if (vt.req_valid) begin
+          if (seq_vt_valid) begin
             state_q <= SQ_EV_TAG;
           end else if (pace_check) begin
             state_q <= SQ_EV_PACE;
@@ -1105,7 +1346,7 @@ module nmt_sched
 
         SQ_EV_LIST: begin
           if (rel.push_ready) begin
-            state_q <= refill_after_q ? SQ_RF_READ : SQ_IDLE;
+            state_q <= SQ_IDLE;
           end
         end
 
@@ -1131,13 +1372,13 @@ module nmt_sched
 
         SQ_EV_IDLE: begin
           if (phase_0) begin
-            state_q <= refill_after_q ? SQ_RF_READ : SQ_IDLE;
+            state_q <= SQ_IDLE;
           end
         end
 
         SQ_EV_PUSH: begin
           if (flows.dec_ready) begin
-            state_q <= refill_after_q ? SQ_RF_READ : SQ_WRITE_BACK;
+            state_q <= SQ_WRITE_BACK;
           end
         end
 
@@ -1176,8 +1417,7 @@ module nmt_sched
 
         SQ_ACT_PUSH: begin
           if (tenants.dec_ready) begin
-            class_count_q[record_q.cls] <= class_count_q[record_q.cls] + class_count_t'(1);
-            state_q                     <= SQ_WRITE_BACK;
+            state_q <= SQ_WRITE_BACK;
           end
         end
 
@@ -1188,19 +1428,14 @@ module nmt_sched
           if (table_rd_data.head_valid) begin
             state_q <= SQ_ACT_TAG;
           end else if ((table_rd_data.flow_count != '0) && (job_kind_q != JOB_RELEASE)) begin
-            state_q <= SQ_RF_READ;
+            state_q <= SQ_IDLE;
           end else begin
             state_q <= SQ_WRITE_BACK;
           end
         end
 
         // Decision
-        SQ_DC_RESULT: begin
-          if (tenants_done) begin
-            class_count_q[class_q] <= class_count_q[class_q] - class_count_t'(1);
-            state_q                <= SQ_DC_TENANT;
-          end
-        end
+        SQ_DC_RESULT: state_q <= SQ_DC_TENANT;
 
         SQ_DC_TENANT: state_q <= SQ_DC_GRANT;
 
@@ -1210,69 +1445,24 @@ module nmt_sched
           end
         end
 
-        SQ_DC_CHARGE: state_q <= SQ_RF_VTIME;
+        SQ_DC_CHARGE: state_q <= SQ_IDLE;
 
-        // Refill
-        SQ_RF_READ: state_q <= SQ_RF_VTIME;
+        // Refill result
+        SQ_RF_READ: state_q <= SQ_RF_RECORD;
 
-        SQ_RF_VTIME: begin
-          if (vtime_waited) begin
-            state_q <= SQ_RF_DEQ;
-          end
-        end
+        SQ_RF_RECORD: state_q <= SQ_WRITE_BACK;
 
-        SQ_RF_DEQ: begin
-          if (flows.dec_valid && flows.dec_ready) begin
-            request_done_q <= 1'b1;
-            state_q        <= SQ_RF_RESULT;
-          end
-        end
-
-        SQ_RF_RESULT: begin
-          request_done_q <= 1'b0;
-          if (flows_done) begin
-            if (refill_decision_q && deferral) begin
-              state_q <= (flows.rsp_status == OLS_OK) ? SQ_RF_RETURN : SQ_WRITE_BACK;
-            end else if (flows.rsp_status == OLS_OK) begin
-              state_q <= SQ_RF_FLOW;
-            end else begin
-              state_q <= SQ_WRITE_BACK;
-            end
-          end
-        end
-
-        SQ_RF_RETURN: begin
-          if (flows.dec_ready) begin
-            state_q <= SQ_WRITE_BACK;
-          end
-        end
-
-        SQ_RF_FLOW: begin
-          if (phase_0) begin
-            state_q <= SQ_RF_RECORD;
-          end
-        end
-
-        SQ_RF_RECORD: begin
-          if (ft_sched.refill_rsp_valid) begin
-            state_q <= SQ_RF_HEAD;
-          end
-        end
-
-        SQ_RF_HEAD: begin
-          if (phase_0) begin
-            state_q <= SQ_WRITE_BACK;
-          end
-        end
-
-        SQ_WRITE_BACK: begin
-          if (!grant_pending_q) begin
-            state_q <= SQ_IDLE;
-          end
-        end
+        SQ_WRITE_BACK: state_q <= SQ_IDLE;
 
         default: state_q <= SQ_IDLE;
       endcase
+
+      // Listed tenants per class
+      for (int unsigned index = 0; index < CLASSES; index++) begin
+        class_count_q[index] <= class_count_q[index] +
+            class_count_t'(class_listing && (record_q.cls == class_id_t'(index))) -
+            class_count_t'(tenants_done && (class_q == class_id_t'(index)));
+      end
     end
   end
 
@@ -1303,21 +1493,23 @@ module nmt_sched
       cmd_pace_q       <= command_head.pace_inv_rate;
     end
     if (take_outcome) begin
-      job_kind_q        <= JOB_OUTCOME;
-      job_time_q        <= outcome_head.due;
-      tenant_q          <= outcome_head.tenant;
-      refill_decision_q <= 1'b0;
+      job_kind_q <= JOB_OUTCOME;
+      job_time_q <= outcome_head.due;
+      tenant_q   <= outcome_head.tenant;
+    end
+    if (take_result) begin
+      tenant_q <= result.tenant;
+      result_q <= result;
     end
     if (take_release) begin
-      job_kind_q        <= JOB_RELEASE;
-      job_time_q        <= rel.rel_cycle;
-      tenant_q          <= tenant_id_t'(rel.rel_id);
-      flow_q            <= flow_id_t'(rel.rel_id);
-      event_q.flow      <= flow_id_t'(rel.rel_id);
-      event_q.flags     <= '0;
-      event_kind_q      <= EVENT_NEW;
-      refill_after_q    <= 1'b0;
-      refill_decision_q <= 1'b0;
+      job_kind_q     <= JOB_RELEASE;
+      job_time_q     <= rel.rel_cycle;
+      tenant_q       <= tenant_id_t'(rel.rel_id);
+      flow_q         <= flow_id_t'(rel.rel_id);
+      event_q.flow   <= flow_id_t'(rel.rel_id);
+      event_q.flags  <= '0;
+      event_kind_q   <= EVENT_NEW;
+      refill_after_q <= 1'b0;
     end
     if (take_event) begin
       job_kind_q     <= JOB_EVENT;
@@ -1328,12 +1520,16 @@ module nmt_sched
       flow_q         <= evq.event_head.evt.flow;
       refill_after_q <= 1'b0;
     end
+    if (take_continue) begin
+      tenant_q <= dc_tenant_q;
+    end
     if (take_decision) begin
-      job_kind_q    <= JOB_DECISION;
-      job_time_q    <= now_q;
-      job_now_q     <= regs.time_now;
       class_q       <= root.take_class;
       class_sigma_q <= class_sigma_seen[root.take_class];
+    end
+
+    if (tenants_done) begin
+      class_clamp_q <= tenants.rsp_key;
     end
 
     unique case (state_q)
@@ -1381,7 +1577,6 @@ module nmt_sched
         end
         refill_after_q <= event_post_grant && (table_rd_data.phase == TENANT_DEFERRED) &&
             (table_rd_data.deferred_flow == flow_q);
-        refill_decision_q <= 1'b0;
       end
 
       SQ_EV_TAG: begin
@@ -1461,64 +1656,33 @@ module nmt_sched
             TIME_NS_W'(table_rd_data.grant_release[RELEASE_FRAC_W-1:0] != '0);
       end
 
-      SQ_DC_RESULT: begin
-        if (tenants_done) begin
-          tenant_q      <= tenant_id_t'(tenants.rsp_entry.id);
-          class_clamp_q <= tenants.rsp_key;
-        end
-        refill_decision_q <= 1'b1;
-      end
-
       SQ_DC_TENANT: record_q <= table_rd_data;
 
-      SQ_RF_VTIME: begin
-        if (vtime_waited) begin
-          vtime_key_q <= vt.rsp_start_key;
-        end
-      end
-
-      SQ_RF_RESULT: begin
-        if (flows_done) begin
-          found_q             <= flows.rsp_entry;
-          record_q.head_valid <= 1'b0;
-          if (refill_decision_q && deferral) begin
-            record_q.phase         <= TENANT_DEFERRED;
-            record_q.deferred_flow <= record_q.head_flow;
-          end else begin
-            record_q.phase <= TENANT_REFILLING;
-            if (flows.rsp_status == OLS_OK) begin
-              record_q.flow_count <= record_q.flow_count - flow_count_t'(1);
-            end
-          end
-        end
-      end
-
       SQ_RF_RECORD: begin
-        if (ft_sched.refill_rsp_valid) begin
-          status_q          <= ft_sched.refill_rsp_status;
-          tags_q            <= ft_evt.rekey_rsp_tags;
-          record_q.head_len <= ft_sched.refill_rsp_len;
+        record_q            <= table_rd_data;
+        record_q.head_valid <= result_q.head_valid;
+        if (result_q.deferred) begin
+          record_q.phase         <= TENANT_DEFERRED;
+          record_q.deferred_flow <= result_q.flow;
+        end else begin
+          record_q.phase <= TENANT_REFILLING;
         end
-      end
-
-      SQ_RF_HEAD: begin
-        if (phase_0) begin
-          record_q.head_valid                  <= 1'b1;
-          record_q.head_flow                   <= flow_id_t'(found_q.id);
-          record_q.head_finish                 <= tags_q.finish;
-          record_q.head_inv_weight             <= tags_q.inv_weight;
-          head_len_q[tenant_addr_t'(tenant_q)] <= record_q.head_len;
+        if (result_q.head_valid) begin
+          record_q.head_flow                   <= result_q.flow;
+          record_q.head_len                    <= result_q.len;
+          record_q.head_finish                 <= result_q.finish;
+          record_q.head_inv_weight             <= result_q.inv_weight;
+          record_q.flow_count                  <= table_rd_data.flow_count - flow_count_t'(1);
+          head_len_q[tenant_addr_t'(tenant_q)] <= result_q.len;
+        end
+        if (result_q.grant) begin
+          record_q.grant_wait    <= result_q.grant_wait;
+          record_q.grant_release <= result_q.grant_release;
         end
       end
 
       default: ;
     endcase
-
-    // Bucket outcome of the grant
-    if (sh.rsp_valid && (sh.rsp_ctx == CTX_W'(CTX_GRANT))) begin
-      record_q.grant_wait    <= sh.rsp_wait;
-      record_q.grant_release <= sh.rsp_release;
-    end
   end
 
   always_ff @(posedge clk) begin
@@ -1536,6 +1700,13 @@ module nmt_sched
     assign root.class_listed[index] = class_count_q[index] != '0;
   end
 
+  // First tenant of a class listed, with the cycles since its logical
+  // listing, so that the starvation age can start there
+  assign ctl.listing_valid = init_done && (state_q == SQ_ACT_PUSH) && tenants.dec_ready &&
+      (class_count_q[record_q.cls] == '0);
+  assign ctl.listing_class = record_q.cls;
+  assign ctl.listing_lag = now_q - job_time_q + cycle_t'(1);
+
   // --------------------------------------------------------------------------
   // Checker views
   // --------------------------------------------------------------------------
@@ -1545,8 +1716,8 @@ module nmt_sched
 
   assign configure_same_class = !(state_q == SQ_CMD_VTIME && cmd_op_q == CMD_CFG_TENANT &&
       vtime_waited && record_q.configured && cmd_class_q != record_q.cls);
-  assign deferral_taken = state_q == SQ_RF_RESULT && flows_done && refill_decision_q && deferral;
-  assign class_result = state_q == SQ_DC_RESULT && tenants_done;
+  assign deferral_taken = refill_deferral;
+  assign class_result = tenants_done;
   assign grant = evq.grant_push;
   assign grant_class = class_q;
   assign grant_len = record_q.head_len;
