@@ -58,59 +58,6 @@ module nmt_sched
   typedef logic [TENANT_ADDR_W-1:0] tenant_addr_t;
   typedef logic [CLASS_COUNT_W-1:0] class_count_t;
 
-  // --------------------------------------------------------------------------
-  // Sequencer states
-  // --------------------------------------------------------------------------
-  typedef enum logic [5:0] {
-    SQ_IDLE,
-    SQ_CMD_READ,
-    SQ_CMD_VTIME,
-    SQ_CMD_FLOW,
-    SQ_CMD_LINK,
-    SQ_EV_LOOKUP,
-    SQ_EV_RECORD,
-    SQ_EV_TENANT,
-    SQ_EV_CLASSIFY,
-    SQ_EV_TAG,
-    SQ_EV_WRITE,
-    SQ_EV_IDLE,
-    SQ_EV_PUSH,
-    SQ_EV_PACE,
-    SQ_EV_RETAG,
-    SQ_RL_LOOKUP,
-    SQ_RL_RECORD,
-    SQ_EV_WAIT,
-    SQ_EV_LIST,
-    SQ_ACT_TAG,
-    SQ_ACT_FILL,
-    SQ_ACT_WAIT,
-    SQ_ACT_PUSH,
-    SQ_OC_TENANT,
-    SQ_OC_CHOOSE,
-    SQ_DC_RESULT,
-    SQ_DC_TENANT,
-    SQ_DC_GRANT,
-    SQ_DC_CHARGE,
-    SQ_RF_READ,
-    SQ_RF_RECORD,
-    SQ_WRITE_BACK
-  } seq_state_e;
-
-  typedef enum logic [1:0] {
-    BACKLOG_NONE,
-    BACKLOG_NEW,
-    BACKLOG_CONTINUED,
-    BACKLOG_EMPTY
-  } backlog_e;
-
-  typedef enum logic [2:0] {
-    JOB_COMMAND,
-    JOB_OUTCOME,
-    JOB_RELEASE,
-    JOB_EVENT,
-    JOB_DECISION
-  } job_kind_e;
-
   seq_state_e   state_q;
   job_kind_e    job_kind_q;
 
@@ -346,8 +293,6 @@ module nmt_sched
   tenant_id_t      refill_tenant;
   logic            refill_port_wait;
   logic            seq_vt_valid;
-  logic            seq_list_valid;
-  logic            seq_tags_valid;
 
   assign probe_tenant[PROBE_COMMAND] = command_head.tenant;
   assign probe_tenant[PROBE_OUTCOME] = outcome_head.tenant;
@@ -767,405 +712,80 @@ module nmt_sched
   assign vtime_waited = vt.rsp_valid && (vt.rsp_ctx == CTX_WAIT);
   assign tenants_done = tenants.rsp_valid && (tenants.rsp_op == OL_DEQ);
 
-  always_comb begin
-    // Tenant table reads
-    table_rd_en               = 1'b0;
-    table_rd_addr             = tenant_addr_t'(tenant_q);
-
-    // Tag unit
-    vt.req_valid              = 1'b0;
-    vt.req_op                 = VT_READ;
-    vt.req_level              = VT_TENANT;
-    vt.req_parent             = tenant_q;
-    vt.req_parent_new         = tenant_q;
-    vt.req_tag                = '0;
-    vt.req_len                = '0;
-    vt.req_inv_weight         = '0;
-    vt.req_sigma              = '0;
-    vt.req_key                = '0;
-    vt.req_new_backlog        = 1'b0;
-    vt.req_clamp              = 1'b0;
-    vt.req_ctx                = CTX_W'(CTX_WAIT);
-
-    // Shaper
-    sh.req_valid              = 1'b0;
-    sh.req_op                 = SH_FILL;
-    sh.req_tenant             = tenant_q;
-    sh.req_now                = job_now_q;
-    sh.req_len                = record_q.head_len;
-    sh.req_rate               = cmd_rate_q;
-    sh.req_inv_rate           = cmd_inv_rate_q;
-    sh.req_burst              = cmd_burst_q;
-    sh.req_init               = 1'b0;
-    sh.req_release            = '0;
-    sh.req_new_backlog        = 1'b0;
-    sh.req_ctx                = '0;
-
-    // Flow list
-    flows.dec_valid           = 1'b0;
-    flows.dec_op              = OL_PUSH;
-    flows.dec_parent          = tenant_q;
-    flows.dec_entry           = '0;
-    flows.dec_key             = vtime_key_q;
-    flows.dec_tag             = '0;
-    flows.dec_pend_valid      = 1'b0;
-    flows.dec_pend_eligible   = 1'b0;
-    flows.dec_pend_key        = '0;
-    flows.mnt_valid           = 1'b0;
-    flows.mnt_op              = OL_PUSH;
-    flows.mnt_parent          = '0;
-    flows.mnt_entry           = '0;
-    flows.mnt_key             = '0;
-    flows.mnt_tag             = '0;
-
-    // Tenant list
-    tenants.dec_valid         = 1'b0;
-    tenants.dec_op            = OL_PUSH;
-    tenants.dec_parent        = record_q.cls;
-    tenants.dec_entry         = '0;
-    tenants.dec_key           = '0;
-    tenants.dec_tag           = '0;
-    tenants.dec_pend_valid    = 1'b0;
-    tenants.dec_pend_eligible = 1'b0;
-    tenants.dec_pend_key      = '0;
-    tenants.mnt_valid         = 1'b0;
-    tenants.mnt_op            = OL_PUSH;
-    tenants.mnt_parent        = '0;
-    tenants.mnt_entry         = '0;
-    tenants.mnt_key           = '0;
-    tenants.mnt_tag           = '0;
-
-    // Flow table
-    ft_evt.lookup_valid       = 1'b0;
-    ft_evt.lookup_flow        = flow_q;
-    ft_evt.write_valid        = 1'b0;
-    ft_evt.write_flow         = flow_q;
-    ft_evt.write_status       = status_q;
-    ft_evt.write_len_en       = 1'b0;
-    ft_evt.write_len          = event_q.len;
-    ft_evt.rekey_rd_valid     = 1'b0;
-    ft_evt.rekey_rd_flow      = flow_q;
-    ft_evt.rekey_wr_valid     = 1'b0;
-    ft_evt.rekey_wr_flow      = flow_q;
-    ft_evt.rekey_wr_tags      = tags_q;
-    ft_sched.grant_valid      = 1'b0;
-    ft_sched.grant_flow       = record_q.head_flow;
-    ft_sched.grant_status     = '0;
-    ft_sched.refill_rd_valid  = 1'b0;
-    ft_sched.refill_rd_flow   = flow_q;
-    ft_sched.refill_wr_valid  = 1'b0;
-    ft_sched.refill_wr_flow   = flow_q;
-    ft_sched.refill_wr_status = status_q;
-    ft_sched.push_valid       = 1'b0;
-    ft_sched.push_flow        = '0;
-    ft_sched.push_status      = '0;
-    ft_cmd.read_valid         = 1'b0;
-    ft_cmd.read_flow          = flow_q;
-    ft_cmd.write_valid        = 1'b0;
-    ft_cmd.write_flow         = flow_q;
-    ft_cmd.write_status_en    = 1'b1;
-    ft_cmd.write_status       = '0;
-    ft_cmd.write_tenant_en    = 1'b1;
-    ft_cmd.write_tenant       = tenant_q;
-    ft_cmd.write_tags_en      = 1'b1;
-    ft_cmd.write_tags         = '0;
-    ft_cmd.link_valid         = 1'b0;
-    ft_cmd.link_op            = LINK_ADD;
-    ft_cmd.link_flow          = flow_q;
-    ft_cmd.link_tenant        = tenant_q;
-
-    // Release list
-    rel.push_valid            = 1'b0;
-    rel.push_kind             = REL_FLOW;
-    rel.push_id               = entry_id_t'(flow_q);
-    rel.push_time             = tags_q.next_release;
-
-    // Root and grant FIFO
-    root.dec_valid            = 1'b0;
-    root.charge_valid         = 1'b0;
-    root.charge_len           = head_len_q[tenant_addr_t'(tenants.rsp_entry.id)];
-    evq.grant_push            = 1'b0;
-    evq.grant.flow            = record_q.head_flow;
-    evq.grant.cls             = class_q;
-    evq.grant.len             = record_q.head_len;
-    evq.grant.time_ns         = dc_now_q[TIME_W-1:TIME_FRAC_W];
-
-    // The root takes the length of a decision in the cycle of its answer
-    root.charge_valid         = tenants_done;
-
-    // Decision: class DEQ with the lagged class key
-    if (take_decision) begin
-      root.dec_valid     = 1'b1;
-      tenants.dec_valid  = 1'b1;
-      tenants.dec_op     = OL_DEQ;
-      tenants.dec_parent = root.take_class;
-      tenants.dec_key    = tag_key(vt.class_vtime[root.take_class]);
-    end
-
-    unique case (state_q)
-      SQ_CMD_READ: table_rd_en = 1'b1;
-
-      SQ_CMD_VTIME: begin
-        vt.req_valid = !request_done_q;
-        if (cmd_op_q == CMD_CFG_TENANT) begin
-          vt.req_level  = VT_CLASS;
-          vt.req_parent = tenant_id_t'(cmd_class_q);
-          sh.req_valid  = vtime_waited;
-          sh.req_op     = SH_CONFIG;
-          sh.req_len    = '0;
-          sh.req_init   = !record_q.configured;
-        end
-      end
-
-      SQ_CMD_FLOW: begin
-        ft_cmd.write_valid = phase_1;
-        ft_cmd.write_status = '{
-            added: 1'b1,
-            remove_pending: 1'b0,
-            move_pending: 1'b0,
-            state: FS_IDLE
-        };
-        ft_cmd.write_tags.finish = tags_q.finish;
-        ft_cmd.write_tags.inv_weight = cmd_inv_weight_q;
-        ft_cmd.write_tags.inv_rate = cmd_pace_q;
-        ft_cmd.write_tags.next_release = {job_now_q, PACE_SHIFT_W'(0)};
-        ft_cmd.write_tags.rebase_tenant = tenant_q;
-      end
-
-      SQ_CMD_LINK: ft_cmd.link_valid = 1'b1;
-
-      SQ_EV_LOOKUP, SQ_RL_LOOKUP: begin
-        ft_evt.lookup_valid   = phase_0;
-        ft_evt.rekey_rd_valid = phase_0;
-      end
-
-      SQ_EV_TENANT: table_rd_en = 1'b1;
-
-      SQ_EV_CLASSIFY: begin
-        if (((event_backlog == BACKLOG_NEW) || (event_backlog == BACKLOG_CONTINUED)) &&
-            !pace_check) begin
-          vt.req_valid       = 1'b1;
-          vt.req_op          = VT_TAG;
-          vt.req_tag         = tags_q.finish;
-          vt.req_len         = event_q.len;
-          vt.req_inv_weight  = tags_q.inv_weight;
-          vt.req_new_backlog = event_backlog == BACKLOG_NEW;
-          vt.req_clamp       = becomes_head_read;
-        end
-      end
-
-      // Release time: the later of the stored time and now on a new backlog,
-      // advanced by the granted frame after a grant
-      SQ_EV_PACE: begin
-        sh.req_valid       = !request_done_q;
-        sh.req_op          = SH_PACE;
-        sh.req_now         = job_now_q;
-        sh.req_release     = tags_q.next_release;
-        sh.req_len         = (event_backlog == BACKLOG_NEW) ? '0 : served_len_q;
-        sh.req_inv_rate    = tags_q.inv_rate;
-        sh.req_new_backlog = event_backlog == BACKLOG_NEW;
-        sh.req_ctx         = CTX_W'(CTX_WAIT);
-      end
-
-      // The tenant's own tag needs only its record and the head length, so
-      // an inactive tenant is tagged right behind its flow.
-      SQ_EV_TAG: begin
-        if ((record_q.phase == TENANT_INACTIVE) && !request_done_q) begin
-          vt.req_valid       = 1'b1;
-          vt.req_op          = VT_TAG;
-          vt.req_level       = VT_CLASS;
-          vt.req_parent      = tenant_id_t'(record_q.cls);
-          vt.req_tag         = record_q.finish;
-          vt.req_len         = event_q.len;
-          vt.req_inv_weight  = record_q.inv_weight;
-          vt.req_new_backlog = 1'b1;
-        end
-      end
-
-      SQ_EV_RETAG: begin
-        vt.req_valid       = 1'b1;
-        vt.req_op          = VT_TAG;
-        vt.req_tag         = tags_q.finish;
-        vt.req_len         = event_q.len;
-        vt.req_inv_weight  = tags_q.inv_weight;
-        vt.req_new_backlog = event_backlog == BACKLOG_NEW;
-        vt.req_clamp       = becomes_head;
-      end
-
-      SQ_EV_WAIT: begin
-        ft_evt.write_valid        = phase_0;
-        ft_evt.write_len_en       = 1'b1;
-        ft_evt.write_status.state = FS_WAITING;
-        ft_evt.rekey_wr_valid     = phase_0;
-      end
-
-      SQ_EV_LIST: begin
-        rel.push_valid = 1'b1;
-        rel.push_kind  = REL_FLOW;
-        rel.push_id    = entry_id_t'(flow_q);
-        rel.push_time  = tags_q.next_release;
-      end
-
-      SQ_EV_WRITE: begin
-        ft_evt.write_valid        = phase_0;
-        ft_evt.write_len_en       = 1'b1;
-        ft_evt.write_status.state = becomes_head ? FS_HEAD : FS_LISTED;
-        ft_evt.rekey_wr_valid     = phase_0;
-      end
-
-      SQ_EV_IDLE: begin
-        ft_evt.write_valid        = phase_0;
-        ft_evt.write_status.state = FS_IDLE;
-        ft_evt.rekey_wr_valid     = phase_0 && (tags_q.inv_rate != '0);
-      end
-
-      SQ_EV_PUSH: begin
-        flows.dec_valid = 1'b1;
-        flows.dec_op = OL_PUSH;
-        flows.dec_entry = '{
-            id: entry_id_t'(flow_q),
-            rank: tag_key(tags_q.finish),
-            key: tag_key(tags_q.start)
-        };
-      end
-
-      // Bucket filled at a new backlog of the tenant
-      SQ_ACT_FILL: begin
-        sh.req_valid = !request_done_q;
-        sh.req_op    = SH_FILL;
-        sh.req_len   = '0;
-        sh.req_ctx   = CTX_W'(CTX_WAIT);
-      end
-
-      SQ_ACT_WAIT: begin
-        rel.push_valid = 1'b1;
-        rel.push_kind  = REL_TENANT;
-        rel.push_id    = entry_id_t'(tenant_q);
-        rel.push_time  = wait_release_q;
-      end
-
-      SQ_ACT_PUSH: begin
-        tenants.dec_valid = 1'b1;
-        tenants.dec_op = OL_PUSH;
-        tenants.dec_entry = '{
-            id: entry_id_t'(tenant_q),
-            rank: tag_key(listed_finish_q),
-            key: vtime_key_q
-        };
-      end
-
-      SQ_OC_TENANT: table_rd_en = 1'b1;
-
-      SQ_OC_CHOOSE: begin
-        if (table_rd_data.head_valid) begin
-          vt.req_valid       = 1'b1;
-          vt.req_op          = VT_TAG;
-          vt.req_level       = VT_CLASS;
-          vt.req_parent      = tenant_id_t'(table_rd_data.cls);
-          vt.req_tag         = table_rd_data.finish;
-          vt.req_len         = table_rd_data.head_len;
-          vt.req_inv_weight  = table_rd_data.inv_weight;
-          vt.req_new_backlog = 1'b1;
-        end
-      end
-
-      SQ_DC_RESULT: table_rd_en = 1'b1;
-
-      SQ_DC_GRANT: begin
-        ft_sched.grant_valid = phase_0;
-        ft_sched.grant_status = '{
-            added: 1'b1,
-            remove_pending: 1'b0,
-            move_pending: 1'b0,
-            state: FS_IN_SERVICE
-        };
-        evq.grant_push = phase_0;
-        vt.req_valid = phase_0;
-        vt.req_op = VT_CHARGE;
-        vt.req_level = VT_CLASS;
-        vt.req_parent = tenant_id_t'(class_q);
-        vt.req_key = class_clamp_q;
-        vt.req_len = record_q.head_len;
-        vt.req_sigma = class_sigma_q;
-        vt.req_ctx = CTX_W'(CTX_NONE);
-      end
-
-      SQ_DC_CHARGE: begin
-        sh.req_valid = 1'b1;
-        sh.req_op    = SH_FILL;
-        sh.req_now   = dc_now_q;
-        sh.req_ctx   = CTX_W'(CTX_GRANT);
-      end
-
-      SQ_RF_READ: table_rd_en = 1'b1;
-
-      default: ;
-    endcase
-
-    // Refill requests on ports that the sequencer leaves free
-    seq_vt_valid = vt.req_valid;
-    if (!seq_vt_valid && refill_vt_valid) begin
-      vt.req_valid      = 1'b1;
-      vt.req_op         = refill_vt_op;
-      vt.req_level      = VT_TENANT;
-      vt.req_parent     = refill_vt_parent;
-      vt.req_len        = refill_vt_len;
-      vt.req_sigma      = refill_vt_sigma;
-      vt.req_key        = refill_vt_key;
-      vt.req_parent_new = refill_vt_parent;
-      vt.req_ctx        = refill_vt_wait ? CTX_W'(CTX_REFILL) : CTX_W'(CTX_NONE);
-    end
-    refill_vt_ready = !seq_vt_valid && vt.req_ready && init_done;
-
-    seq_list_valid  = flows.dec_valid;
-    if (!seq_list_valid && refill_list_valid) begin
-      flows.dec_valid  = 1'b1;
-      flows.dec_op     = refill_list_op;
-      flows.dec_parent = refill_list_parent;
-      flows.dec_entry  = refill_list_entry;
-      flows.dec_key    = refill_list_key;
-    end
-    refill_list_ready = !seq_list_valid && flows.dec_ready && init_done;
-
-    seq_tags_valid    = ft_evt.rekey_rd_valid;
-    refill_rd_ready   = phase_0 && !seq_tags_valid && init_done;
-    if (refill_rd_valid && refill_rd_ready) begin
-      ft_sched.refill_rd_valid = 1'b1;
-      ft_sched.refill_rd_flow  = refill_rd_flow;
-      ft_evt.rekey_rd_valid    = 1'b1;
-      ft_evt.rekey_rd_flow     = refill_rd_flow;
-    end
-
-    refill_wr_ready = phase_0 && init_done;
-    if (refill_wr_valid && refill_wr_ready) begin
-      ft_sched.refill_wr_valid  = 1'b1;
-      ft_sched.refill_wr_flow   = refill_wr_flow;
-      ft_sched.refill_wr_status = refill_wr_status;
-    end
-
-    // The sequencer state is not reset before the first reset edge, so no
-    // request leaves until the walk has ended.
-    if (!init_done) begin
-      vt.req_valid             = 1'b0;
-      sh.req_valid             = 1'b0;
-      flows.dec_valid          = 1'b0;
-      tenants.dec_valid        = 1'b0;
-      ft_evt.lookup_valid      = 1'b0;
-      ft_evt.write_valid       = 1'b0;
-      ft_evt.rekey_rd_valid    = 1'b0;
-      ft_evt.rekey_wr_valid    = 1'b0;
-      ft_sched.grant_valid     = 1'b0;
-      ft_sched.refill_rd_valid = 1'b0;
-      ft_sched.refill_wr_valid = 1'b0;
-      ft_cmd.write_valid       = 1'b0;
-      ft_cmd.link_valid        = 1'b0;
-      root.dec_valid           = 1'b0;
-      root.charge_valid        = 1'b0;
-      evq.grant_push           = 1'b0;
-      table_rd_en              = 1'b0;
-      rel.push_valid           = 1'b0;
-    end
-  end
+  nmt_sched_requests #(
+      .NUM_TENANTS(NUM_TENANTS)
+  ) u_requests (
+      .init_done         (init_done),
+      .vt                (vt),
+      .sh                (sh),
+      .flows             (flows),
+      .tenants           (tenants),
+      .ft_evt            (ft_evt),
+      .ft_sched          (ft_sched),
+      .ft_cmd            (ft_cmd),
+      .root              (root),
+      .evq               (evq),
+      .rel               (rel),
+      .becomes_head      (becomes_head),
+      .becomes_head_read (becomes_head_read),
+      .class_clamp_q     (class_clamp_q),
+      .class_q           (class_q),
+      .class_sigma_q     (class_sigma_q),
+      .cmd_burst_q       (cmd_burst_q),
+      .cmd_class_q       (cmd_class_q),
+      .cmd_inv_rate_q    (cmd_inv_rate_q),
+      .cmd_inv_weight_q  (cmd_inv_weight_q),
+      .cmd_op_q          (cmd_op_q),
+      .cmd_pace_q        (cmd_pace_q),
+      .cmd_rate_q        (cmd_rate_q),
+      .dc_now_q          (dc_now_q),
+      .event_backlog     (event_backlog),
+      .event_q           (event_q),
+      .flow_q            (flow_q),
+      .head_len_q        (head_len_q),
+      .job_now_q         (job_now_q),
+      .listed_finish_q   (listed_finish_q),
+      .pace_check        (pace_check),
+      .phase_0           (phase_0),
+      .phase_1           (phase_1),
+      .record_q          (record_q),
+      .refill_list_entry (refill_list_entry),
+      .refill_list_key   (refill_list_key),
+      .refill_list_op    (refill_list_op),
+      .refill_list_parent(refill_list_parent),
+      .refill_list_valid (refill_list_valid),
+      .refill_rd_flow    (refill_rd_flow),
+      .refill_rd_valid   (refill_rd_valid),
+      .refill_vt_key     (refill_vt_key),
+      .refill_vt_len     (refill_vt_len),
+      .refill_vt_op      (refill_vt_op),
+      .refill_vt_parent  (refill_vt_parent),
+      .refill_vt_sigma   (refill_vt_sigma),
+      .refill_vt_valid   (refill_vt_valid),
+      .refill_vt_wait    (refill_vt_wait),
+      .refill_wr_flow    (refill_wr_flow),
+      .refill_wr_status  (refill_wr_status),
+      .refill_wr_valid   (refill_wr_valid),
+      .request_done_q    (request_done_q),
+      .served_len_q      (served_len_q),
+      .state_q           (state_q),
+      .status_q          (status_q),
+      .table_rd_data     (table_rd_data),
+      .tags_q            (tags_q),
+      .take_decision     (take_decision),
+      .tenant_q          (tenant_q),
+      .tenants_done      (tenants_done),
+      .vtime_key_q       (vtime_key_q),
+      .vtime_waited      (vtime_waited),
+      .wait_release_q    (wait_release_q),
+      .table_rd_en       (table_rd_en),
+      .table_rd_addr     (table_rd_addr),
+      .seq_vt_valid      (seq_vt_valid),
+      .refill_vt_ready   (refill_vt_ready),
+      .refill_list_ready (refill_list_ready),
+      .refill_rd_ready   (refill_rd_ready),
+      .refill_wr_ready   (refill_wr_ready)
+  );
 
   assign outcome_in.tenant = tenant_q;
   assign outcome_in.due = result_q.start + cycle_t'(N_REF);
@@ -1210,261 +830,59 @@ module nmt_sched
 
   assign class_listing = (state_q == SQ_ACT_PUSH) && tenants.dec_ready;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      state_q        <= SQ_IDLE;
-      request_done_q <= 1'b0;
-      result_job_q   <= 1'b0;
-      event_held_q   <= 1'b0;
-      for (int unsigned index = 0; index < CLASSES; index++) begin
-        class_count_q[index] <= '0;
-      end
-    end else begin
-      unique case (state_q)
-        SQ_IDLE: begin
-          request_done_q <= 1'b0;
-          result_job_q   <= take_result;
-          if (take_resume) begin
-            event_held_q <= 1'b0;
-          end
-          if (take_result) begin
-            state_q <= SQ_RF_READ;
-          end else if (take_continue) begin
-            state_q <= SQ_DC_RESULT;
-          end else if (take_resume) begin
-            state_q <= (job_kind_q == JOB_RELEASE) ? SQ_RL_LOOKUP : SQ_EV_LOOKUP;
-          end else if (take_command) begin
-            state_q <= SQ_CMD_READ;
-          end else if (take_outcome) begin
-            state_q <= SQ_OC_TENANT;
-          end else if (take_release) begin
-            state_q <= (rel.rel_kind == REL_TENANT) ? SQ_OC_TENANT : SQ_RL_LOOKUP;
-          end else if (take_event) begin
-            state_q <= SQ_EV_LOOKUP;
-          end
-        end
-
-        // Command effect
-        SQ_CMD_READ: state_q <= SQ_CMD_VTIME;
-
-        SQ_CMD_VTIME: begin
-          if (seq_vt_valid && vt.req_ready) begin
-            request_done_q <= 1'b1;
-          end
-          if (vtime_waited) begin
-            request_done_q <= 1'b0;
-            state_q        <= (cmd_op_q == CMD_CFG_TENANT) ? SQ_WRITE_BACK : SQ_CMD_FLOW;
-          end
-        end
-
-        SQ_CMD_FLOW: begin
-          if (phase_1) begin
-            state_q <= SQ_CMD_LINK;
-          end
-        end
-
-        SQ_CMD_LINK: begin
-          if (ft_cmd.link_ready) begin
-            state_q <= SQ_IDLE;
-          end
-        end
-
-        // Event at its visibility cycle
-        SQ_EV_LOOKUP: begin
-          if (phase_0) begin
-            state_q <= SQ_EV_RECORD;
-          end
-        end
-
-        SQ_EV_RECORD: begin
-          if (ft_evt.lookup_rsp_valid) begin
-            state_q <= SQ_EV_TENANT;
-          end
-        end
-
-        // A released flow is looked up as an event job is, and then takes
-        // the event path as a new backlog.
-        SQ_RL_LOOKUP: begin
-          if (phase_0) begin
-            state_q <= SQ_RL_RECORD;
-          end
-        end
-
-        SQ_RL_RECORD: begin
-          if (ft_evt.lookup_rsp_valid) begin
-            state_q <= SQ_EV_TENANT;
-          end
-        end
-
-        // A tenant with a refill in flight holds its events, and the
-        // sequencer writes refill results meanwhile.
-        SQ_EV_TENANT: begin
-          if (probe_busy[PROBE_EVENT] || event_in_class) begin
-            event_held_q  <= 1'b1;
-            held_tenant_q <= tenant_q;
-            state_q       <= SQ_IDLE;
-          end else begin
-            state_q <= SQ_EV_CLASSIFY;
-          end
-        end
-
-        SQ_EV_CLASSIFY: begin
-          if (seq_vt_valid) begin
-            state_q <= SQ_EV_TAG;
-          end else if (pace_check) begin
-            state_q <= SQ_EV_PACE;
-          end else if (event_backlog == BACKLOG_EMPTY) begin
-            state_q <= SQ_EV_IDLE;
-          end else begin
-            state_q <= SQ_IDLE;
-          end
-        end
-
-        SQ_EV_PACE: begin
-          if (sh.req_valid && sh.req_ready) begin
-            request_done_q <= 1'b1;
-          end
-          if (shaper_waited) begin
-            request_done_q <= 1'b0;
-            if (event_backlog == BACKLOG_EMPTY) begin
-              state_q <= SQ_EV_IDLE;
-            end else if (sh.rsp_due) begin
-              state_q <= SQ_EV_RETAG;
-            end else begin
-              state_q <= SQ_EV_WAIT;
-            end
-          end
-        end
-
-        SQ_EV_RETAG: state_q <= SQ_EV_TAG;
-
-        SQ_EV_WAIT: begin
-          if (phase_0) begin
-            state_q <= SQ_EV_LIST;
-          end
-        end
-
-        SQ_EV_LIST: begin
-          if (rel.push_ready) begin
-            state_q <= SQ_IDLE;
-          end
-        end
-
-        SQ_EV_TAG: begin
-          if (vt.req_valid && vt.req_ready) begin
-            request_done_q <= 1'b1;
-          end
-          if (vtime_waited && ((record_q.phase != TENANT_INACTIVE) || request_done_q)) begin
-            state_q <= SQ_EV_WRITE;
-          end
-        end
-
-        SQ_EV_WRITE: begin
-          request_done_q <= 1'b0;
-          if (phase_0) begin
-            if (record_q.phase == TENANT_INACTIVE) begin
-              state_q <= SQ_ACT_TAG;
-            end else begin
-              state_q <= becomes_head ? SQ_WRITE_BACK : SQ_EV_PUSH;
-            end
-          end
-        end
-
-        SQ_EV_IDLE: begin
-          if (phase_0) begin
-            state_q <= SQ_IDLE;
-          end
-        end
-
-        SQ_EV_PUSH: begin
-          if (flows.dec_ready) begin
-            state_q <= SQ_WRITE_BACK;
-          end
-        end
-
-        // Tenant listed in its class
-        // A new backlog fills the bucket and waits while the tokens are
-        // negative. A refill outcome waits with the release time of the
-        // last grant unless that time is due.
-        SQ_ACT_TAG: begin
-          if (vtime_waited || class_tagged_q) begin
-            if (activation_q && record_q.shaped) begin
-              state_q <= SQ_ACT_FILL;
-            end else if (!activation_q && (job_kind_q == JOB_OUTCOME) && record_q.shaped &&
-                         record_q.grant_wait && !grant_due_q) begin
-              state_q <= SQ_ACT_WAIT;
-            end else begin
-              state_q <= SQ_ACT_PUSH;
-            end
-          end
-        end
-
-        SQ_ACT_FILL: begin
-          if (sh.req_valid && sh.req_ready) begin
-            request_done_q <= 1'b1;
-          end
-          if (shaper_waited) begin
-            request_done_q <= 1'b0;
-            state_q        <= sh.rsp_wait ? SQ_ACT_WAIT : SQ_ACT_PUSH;
-          end
-        end
-
-        SQ_ACT_WAIT: begin
-          if (rel.push_ready) begin
-            state_q <= SQ_WRITE_BACK;
-          end
-        end
-
-        SQ_ACT_PUSH: begin
-          if (tenants.dec_ready) begin
-            state_q <= SQ_WRITE_BACK;
-          end
-        end
-
-        // Refill outcome at its visibility cycle
-        SQ_OC_TENANT: state_q <= SQ_OC_CHOOSE;
-
-        SQ_OC_CHOOSE: begin
-          if (table_rd_data.head_valid) begin
-            state_q <= SQ_ACT_TAG;
-          end else if ((table_rd_data.flow_count != '0) && (job_kind_q != JOB_RELEASE)) begin
-            state_q <= SQ_IDLE;
-          end else begin
-            state_q <= SQ_WRITE_BACK;
-          end
-        end
-
-        // Decision
-        SQ_DC_RESULT: state_q <= SQ_DC_TENANT;
-
-        SQ_DC_TENANT: state_q <= SQ_DC_GRANT;
-
-        SQ_DC_GRANT: begin
-          if (phase_0) begin
-            state_q <= SQ_DC_CHARGE;
-          end
-        end
-
-        SQ_DC_CHARGE: state_q <= SQ_IDLE;
-
-        // Refill result
-        SQ_RF_READ: state_q <= SQ_RF_RECORD;
-
-        SQ_RF_RECORD: state_q <= SQ_WRITE_BACK;
-
-        SQ_WRITE_BACK: state_q <= SQ_IDLE;
-
-        default: state_q <= SQ_IDLE;
-      endcase
-
-      // Listed tenants per class
-      for (int unsigned index = 0; index < CLASSES; index++) begin
-        class_count_q[index] <= class_count_q[index] +
-            class_count_t'(class_listing && (record_q.cls == class_id_t'(index))) -
-            class_count_t'(tenants_done && (class_q == class_id_t'(index)));
-      end
-    end
-  end
+  nmt_sched_steps #(
+      .PROBES       (PROBES),
+      .PROBE_EVENT  (PROBE_EVENT),
+      .CLASS_COUNT_W(CLASS_COUNT_W)
+  ) u_steps (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .flows_dec_ready  (flows.dec_ready),
+      .tenants_dec_ready(tenants.dec_ready),
+      .link_ready       (ft_cmd.link_ready),
+      .lookup_rsp_valid (ft_evt.lookup_rsp_valid),
+      .push_ready       (rel.push_ready),
+      .rel_kind         (rel.rel_kind),
+      .sh_req_ready     (sh.req_ready),
+      .sh_req_valid     (sh.req_valid),
+      .sh_rsp_due       (sh.rsp_due),
+      .sh_rsp_wait      (sh.rsp_wait),
+      .vt_req_ready     (vt.req_ready),
+      .activation_q     (activation_q),
+      .becomes_head     (becomes_head),
+      .class_listing    (class_listing),
+      .class_tagged_q   (class_tagged_q),
+      .class_q          (class_q),
+      .cmd_op_q         (cmd_op_q),
+      .event_backlog    (event_backlog),
+      .event_in_class   (event_in_class),
+      .grant_due_q      (grant_due_q),
+      .job_kind_q       (job_kind_q),
+      .pace_check       (pace_check),
+      .phase_0          (phase_0),
+      .phase_1          (phase_1),
+      .probe_busy       (probe_busy),
+      .record_q         (record_q),
+      .seq_vt_valid     (seq_vt_valid),
+      .shaper_waited    (shaper_waited),
+      .table_rd_data    (table_rd_data),
+      .take_command     (take_command),
+      .take_continue    (take_continue),
+      .take_event       (take_event),
+      .take_outcome     (take_outcome),
+      .take_release     (take_release),
+      .take_result      (take_result),
+      .take_resume      (take_resume),
+      .tenant_q         (tenant_q),
+      .tenants_done     (tenants_done),
+      .vtime_waited     (vtime_waited),
+      .state_q          (state_q),
+      .request_done_q   (request_done_q),
+      .result_job_q     (result_job_q),
+      .event_held_q     (event_held_q),
+      .held_tenant_q    (held_tenant_q),
+      .class_count_q    (class_count_q)
+  );
 
   // --------------------------------------------------------------------------
   // Job data

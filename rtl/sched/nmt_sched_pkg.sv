@@ -157,6 +157,59 @@ package nmt_sched_pkg;
     grant_release_t grant_release;
   } refill_result_t;
 
+  // --------------------------------------------------------------------------
+  // Sequencer states and job kinds
+  // --------------------------------------------------------------------------
+  typedef enum logic [5:0] {
+    SQ_IDLE,
+    SQ_CMD_READ,
+    SQ_CMD_VTIME,
+    SQ_CMD_FLOW,
+    SQ_CMD_LINK,
+    SQ_EV_LOOKUP,
+    SQ_EV_RECORD,
+    SQ_EV_TENANT,
+    SQ_EV_CLASSIFY,
+    SQ_EV_TAG,
+    SQ_EV_WRITE,
+    SQ_EV_IDLE,
+    SQ_EV_PUSH,
+    SQ_EV_PACE,
+    SQ_EV_RETAG,
+    SQ_RL_LOOKUP,
+    SQ_RL_RECORD,
+    SQ_EV_WAIT,
+    SQ_EV_LIST,
+    SQ_ACT_TAG,
+    SQ_ACT_FILL,
+    SQ_ACT_WAIT,
+    SQ_ACT_PUSH,
+    SQ_OC_TENANT,
+    SQ_OC_CHOOSE,
+    SQ_DC_RESULT,
+    SQ_DC_TENANT,
+    SQ_DC_GRANT,
+    SQ_DC_CHARGE,
+    SQ_RF_READ,
+    SQ_RF_RECORD,
+    SQ_WRITE_BACK
+  } seq_state_e;
+
+  typedef enum logic [1:0] {
+    BACKLOG_NONE,
+    BACKLOG_NEW,
+    BACKLOG_CONTINUED,
+    BACKLOG_EMPTY
+  } backlog_e;
+
+  typedef enum logic [2:0] {
+    JOB_COMMAND,
+    JOB_OUTCOME,
+    JOB_RELEASE,
+    JOB_EVENT,
+    JOB_DECISION
+  } job_kind_e;
+
   // List key of a stored tag
   function automatic key_t tag_key(input tag_t tag);
     return tag[TAG_FRAC_W+:KEY_W];

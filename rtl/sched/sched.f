@@ -7,4 +7,6 @@ rtl/sched/nmt_evt_classify.sv
 rtl/sched/nmt_evt.sv
 rtl/sched/nmt_sched_release_time.sv
 rtl/sched/nmt_sched_refill.sv
+rtl/sched/nmt_sched_requests.sv
+rtl/sched/nmt_sched_steps.sv
 rtl/sched/nmt_sched.sv
