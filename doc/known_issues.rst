@@ -166,7 +166,9 @@ runs in make test and is reported there without failing the run.
        specification section 6.5 holds the bound in every case has not been
        settled.
    * - Scheduler file size
-     - nmt_sched.sv holds about 1,200 lines and is not yet split.
+     - nmt_sched.sv holds about 1,140 lines after its request multiplexer
+       (nmt_sched_requests.sv) and its sequencer steps (nmt_sched_steps.sv)
+       were split off. The job data block is the next cut.
    * - Class-key lag storage
      - nmt_vtime keeps D_V + 1 class virtual times of 64 bits per class in
        flops (about 8,700 flops at D_V = 16).
@@ -175,15 +177,15 @@ runs in make test and is reported there without failing the run.
        wide rows give generated functions that take several times longer to
        compile at -O2.
    * - Mutant table
-     - The table holds 29 rows. Rows m002, m006, m036 and m038 left it because
-       their lines are gone. The shares of nmt_sched, nmt_evt and nmt_ctl are
-       not yet in the table, because their only tests are top-level tests,
-       and a top-level mutant run rebuilds the whole top testbench.
-       m011 and m017 are waived as equivalent, with reasons in
-       dv/mutants/waivers.tsv, and m021 is proved equivalent by eqy in every
-       make mutants run. The waiver of m011 was written for the engine before
-       its stages were reworked, and its reason has not been checked again
-       against the new stages.
+     - The table holds 37 rows. Rows m002, m006, m007, m008, m011, m036, m037,
+       m038 and m042 left it because their lines are gone, and their ids are
+       retired. m042 survived because the register on its line duplicated the
+       divider's held result, and the register was then removed from the
+       design, so its line is gone. m017 is waived as equivalent, with its
+       reason in dv/mutants/waivers.tsv, and m021 is proved equivalent by eqy
+       in every make mutants run. The rows of nmt_ctl and nmt_sched are
+       checked by top-level tests, so each of them rebuilds the top
+       testbench in make mutants.
    * - Gate-level test
      - Not written. The routed netlist of make pnr has not been simulated
        from unknown state in Icarus.
