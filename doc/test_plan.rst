@@ -480,10 +480,14 @@ test-top-reset-traffic         Two resets in mid-traffic, each with flows idle,
                                commands queued, one of them a flush. Nothing
                                survives the reset
 test-top-reset-walk            Reset again during the walk, and reset held for
-                               one cycle only
+                               one cycle only. Not yet written
 test-top-first-access          AXI4-Lite read and write offered in cycle 0
                                (accepted in cycle 1), and a grant in the first
-                               cycle it can be issued after the walk
+                               cycle it can be issued after the walk. Not
+                               written as a test of its own:
+                               test-top-reset-traffic offers a write and a read
+                               in cycle 0 after each reset and an event and a
+                               completion in the first cycle after the walk
 test-top-reset-traffic-paced   The same with a flow paced at 10 Mb/s waiting in
                                the release list at each reset
 ============================== ================================================
