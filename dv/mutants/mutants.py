@@ -387,7 +387,9 @@ def apply(folder, row):
 def run_test(folder, test, log, timeout):
     try:
         with open(log, "w") as handle:
-            result = subprocess.run(["make", "-C", folder, "BUILD=build", test],
+            # Several mutants build the top testbench at once, so each build
+            # takes only two compile jobs.
+            result = subprocess.run(["make", "-C", folder, "BUILD=build", "TOP_JOBS=2", test],
                                     stdout=handle, stderr=subprocess.STDOUT, timeout=timeout)
         return "pass" if result.returncode == 0 else "fail"
     except subprocess.TimeoutExpired:
@@ -475,7 +477,7 @@ def main():
     run_parser = commands.add_parser("run", help="apply every mutant to a copy and run its test")
     run_parser.add_argument("--build", default=os.path.join("build", "mutants"))
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
-    run_parser.add_argument("--timeout", type=int, default=900, help="seconds per test")
+    run_parser.add_argument("--timeout", type=int, default=3600, help="seconds per test")
     run_parser.add_argument("--only", nargs="*", help="mutant ids to run")
     run_parser.set_defaults(handler=run)
 
