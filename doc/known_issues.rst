@@ -185,7 +185,10 @@ runs in make test and is reported there without failing the run.
        reason in dv/mutants/waivers.tsv, and m021 is proved equivalent by eqy
        in every make mutants run. The rows of nmt_ctl and nmt_sched are
        checked by top-level tests, so each of them rebuilds the top
-       testbench in make mutants.
+       testbench in make mutants. The scheduler rows m049 to m051 were run
+       once while the machine was loaded and timed out, which is no verdict,
+       so the run was repeated with two compile jobs per build and an hour
+       per mutant only in make mutants of the next CI run.
    * - Gate-level test
      - Not written. The routed netlist of make pnr has not been simulated
        from unknown state in Icarus.
