@@ -186,9 +186,9 @@ runs in make test and is reported there without failing the run.
        in every make mutants run. The rows of nmt_ctl and nmt_sched are
        checked by top-level tests, so each of them rebuilds the top
        testbench in make mutants. The scheduler rows m049 to m051 were run
-       once while the machine was loaded and timed out, which is no verdict,
-       so the run was repeated with two compile jobs per build and an hour
-       per mutant only in make mutants of the next CI run.
+       once while the machine was loaded and timed out, which is no verdict.
+       make mutants now builds each top testbench with two compile jobs and
+       allows an hour per mutant, and its next run gives their verdict.
    * - Gate-level test
      - Not written. The routed netlist of make pnr has not been simulated
        from unknown state in Icarus.
