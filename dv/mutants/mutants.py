@@ -8,6 +8,7 @@ import hashlib
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import tempfile
@@ -385,15 +386,20 @@ def apply(folder, row):
 
 
 def run_test(folder, test, log, timeout):
-    try:
-        with open(log, "w") as handle:
-            # Several mutants build the top testbench at once, so each build
-            # takes only two compile jobs.
-            result = subprocess.run(["make", "-C", folder, "BUILD=build", "TOP_JOBS=2", test],
-                                    stdout=handle, stderr=subprocess.STDOUT, timeout=timeout)
-        return "pass" if result.returncode == 0 else "fail"
-    except subprocess.TimeoutExpired:
-        return "timeout"
+    # Several mutants build the top testbench at once, so each build takes
+    # only two compile jobs. A run that times out is stopped with its whole
+    # process group, so that no compiler outlives it.
+    with open(log, "w") as handle:
+        process = subprocess.Popen(["make", "-C", folder, "BUILD=build", "TOP_JOBS=2", test],
+                                   stdout=handle, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
+        try:
+            returncode = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return "timeout"
+    return "pass" if returncode == 0 else "fail"
 
 
 def run_mutant(build, row, timeout):
