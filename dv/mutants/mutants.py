@@ -181,7 +181,10 @@ def mutations(text):
 def retired_ids():
     """Numbers of rows that left the table, so that no id is used twice."""
     numbers = []
-    with open(os.path.join(ROOT, TABLE)) as handle:
+    path = os.path.join(ROOT, TABLE)
+    if not os.path.exists(path):
+        return numbers
+    with open(path) as handle:
         for text in handle:
             if text.startswith("# retired:"):
                 numbers += [int(name[1:]) for name in text.split(":", 1)[1].split()]
