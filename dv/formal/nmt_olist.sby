@@ -1,0 +1,40 @@
+# ============================================================================
+# nmt_olist.sby : ordered-list engine bounded proof
+# ============================================================================
+# Depth 40 covers the reset cycle, the initialization walk (init_done in
+# step 15) and a push, a second request on the same parent two cycles later
+# and both of their responses.
+
+[options]
+mode bmc
+depth 40
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -DFORMAL --top nmt_olist_fv_harness -I . nmt_pkg.sv nmt_ram_1r1w.sv nmt_fifo_flop.sv nmt_fifo.sv nmt_olist_if.sv nmt_pool_if.sv nmt_pool.sv nmt_olist_min_tree.sv nmt_olist_desc_store.sv nmt_olist_arbiter.sv nmt_olist_rows.sv nmt_olist_edit.sv nmt_olist_desc_update.sv nmt_olist_held.sv nmt_olist_hazard.sv nmt_olist_order.sv nmt_olist_stages.sv nmt_olist.sv nmt_olist_fv_model.sv nmt_olist_fv_harness.sv
+prep -flatten -top nmt_olist_fv_harness
+
+[files]
+../../rtl/nmt_pkg.sv
+../../rtl/common/nmt_ram_1r1w.sv
+../../rtl/common/nmt_fifo_flop.sv
+../../rtl/common/nmt_fifo.sv
+../../rtl/if/nmt_olist_if.sv
+../../rtl/if/nmt_pool_if.sv
+../../rtl/olist/nmt_olist_types.svh
+../../rtl/olist/nmt_pool.sv
+../../rtl/olist/nmt_olist_min_tree.sv
+../../rtl/olist/nmt_olist_desc_store.sv
+../../rtl/olist/nmt_olist_arbiter.sv
+../../rtl/olist/nmt_olist_rows.sv
+../../rtl/olist/nmt_olist_edit.sv
+../../rtl/olist/nmt_olist_desc_update.sv
+../../rtl/olist/nmt_olist_held.sv
+../../rtl/olist/nmt_olist_hazard.sv
+../../rtl/olist/nmt_olist_order.sv
+../../rtl/olist/nmt_olist_stages.sv
+../../rtl/olist/nmt_olist.sv
+nmt_olist_fv_model.sv
+nmt_olist_fv_harness.sv
