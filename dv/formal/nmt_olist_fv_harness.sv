@@ -4,16 +4,17 @@
 module nmt_olist_fv_harness
   import nmt_pkg::*;
 #(
-    parameter int unsigned PARENTS   = 2,
-    parameter int unsigned POOL_SIZE = 10,
-    parameter int unsigned BANKS     = 2,
-    parameter int unsigned ENTRIES   = 4,
-    parameter int unsigned SLOTS     = 4,
-    parameter int unsigned HELD      = 4,
-    parameter int unsigned IDS       = 8,
-    parameter int unsigned OFF_W     = 3,
-    parameter int unsigned TAG_W     = 5,
-    parameter bit          PUSH_EARLY = 1'b0
+    parameter int unsigned PARENTS    = 2,
+    parameter int unsigned POOL_SIZE  = 10,
+    parameter int unsigned BANKS      = 2,
+    parameter int unsigned ENTRIES    = 4,
+    parameter int unsigned SLOTS      = 4,
+    parameter int unsigned HELD       = 4,
+    parameter int unsigned IDS        = 8,
+    parameter int unsigned OFF_W      = 3,
+    parameter int unsigned TAG_W      = 5,
+    parameter bit          PUSH_EARLY = 1'b0,
+    parameter bit          MNT_EN     = 1'b1
 ) (
     input logic clk,
     input logic rst_n,
@@ -23,24 +24,24 @@ module nmt_olist_fv_harness
     input key_t                   base_in,
 
     // Decision port, loaded when the port is free
-    input logic                                   dec_new_valid,
-    input logic [                            2:0] dec_new_op,
-    input logic [$clog2(PARENTS>1?PARENTS:2)-1:0] dec_new_parent,
-    input logic [                $clog2(IDS)-1:0] dec_new_id,
-    input logic [                      OFF_W-1:0] dec_new_rank,
-    input logic [                      OFF_W-1:0] dec_new_key,
-    input logic [                      OFF_W-1:0] dec_new_request_key,
-    input logic                                   dec_new_pend_valid,
-    input logic [                      OFF_W-1:0] dec_new_pend_key,
+    input logic                                     dec_new_valid,
+    input logic [                              2:0] dec_new_op,
+    input logic [$clog2(PARENTS>1?PARENTS : 2)-1:0] dec_new_parent,
+    input logic [                  $clog2(IDS)-1:0] dec_new_id,
+    input logic [                        OFF_W-1:0] dec_new_rank,
+    input logic [                        OFF_W-1:0] dec_new_key,
+    input logic [                        OFF_W-1:0] dec_new_request_key,
+    input logic                                     dec_new_pend_valid,
+    input logic [                        OFF_W-1:0] dec_new_pend_key,
 
     // Maintenance port, loaded when the port is free
-    input logic                                   mnt_new_valid,
-    input logic [                            2:0] mnt_new_op,
-    input logic [$clog2(PARENTS>1?PARENTS:2)-1:0] mnt_new_parent,
-    input logic [                $clog2(IDS)-1:0] mnt_new_id,
-    input logic [                      OFF_W-1:0] mnt_new_rank,
-    input logic [                      OFF_W-1:0] mnt_new_key,
-    input logic [                      OFF_W-1:0] mnt_new_request_key
+    input logic                                     mnt_new_valid,
+    input logic [                              2:0] mnt_new_op,
+    input logic [$clog2(PARENTS>1?PARENTS : 2)-1:0] mnt_new_parent,
+    input logic [                  $clog2(IDS)-1:0] mnt_new_id,
+    input logic [                        OFF_W-1:0] mnt_new_rank,
+    input logic [                        OFF_W-1:0] mnt_new_key,
+    input logic [                        OFF_W-1:0] mnt_new_request_key
 );
 
   localparam int unsigned ID_W = $clog2(IDS);
@@ -108,20 +109,20 @@ module nmt_olist_fv_harness
     logic [TAG_W-1:0]    tag;
   } request_t;
 
-  request_t         dec_q;
-  request_t         mnt_q;
-  request_t         dec_new;
-  request_t         mnt_new;
-  logic             dec_take;
-  logic             mnt_take;
-  logic             dec_load;
-  logic             mnt_load;
-  logic [ IDS-1:0]  listed;
-  logic [ IDS-1:0]  busy_q;
-  logic [ IDS-1:0]  blocked;
-  logic [ IDS-1:0]  reserved;
-  logic [TAGS-1:0]  outstanding_q;
-  logic [TAG_W-1:0] tag_next_q;
+  request_t             dec_q;
+  request_t             mnt_q;
+  request_t             dec_new;
+  request_t             mnt_new;
+  logic                 dec_take;
+  logic                 mnt_take;
+  logic                 dec_load;
+  logic                 mnt_load;
+  logic     [  IDS-1:0] listed;
+  logic     [  IDS-1:0] busy_q;
+  logic     [  IDS-1:0] blocked;
+  logic     [  IDS-1:0] reserved;
+  logic     [ TAGS-1:0] outstanding_q;
+  logic     [TAG_W-1:0] tag_next_q;
 
   function automatic logic pushes(input logic [2:0] op);
     return op == 3'd0 || op == 3'd2;
@@ -156,13 +157,11 @@ module nmt_olist_fv_harness
   logic             mnt_new_legal;
 
   always_comb begin
-    dec_new_legal = dec_new_valid && !(pushes(dec_new_op) &&
-        blocked[dec_new_id]) && !outstanding_q[tag_next_q] &&
-        !(mnt_q.valid && !mnt_take && mnt_q.tag == tag_next_q);
+    dec_new_legal = dec_new_valid && !(pushes(dec_new_op) && blocked[dec_new_id]) &&
+        !outstanding_q[tag_next_q] && !(mnt_q.valid && !mnt_take && mnt_q.tag == tag_next_q);
     dec_new_tag = tag_next_q;
     mnt_new_tag = tag_next_q + TAG_W'(dec_load && dec_new_legal);
-    mnt_new_legal = mnt_new_valid && !(pushes(mnt_new_op) &&
-        blocked[mnt_new_id]) &&
+    mnt_new_legal = MNT_EN && mnt_new_valid && !(pushes(mnt_new_op) && blocked[mnt_new_id]) &&
         !(dec_load && dec_new_legal && pushes(dec_new_op) && pushes(mnt_new_op) &&
           dec_new_id == mnt_new_id) && !outstanding_q[mnt_new_tag] &&
         !(dec_q.valid && !dec_take && dec_q.tag == mnt_new_tag);
@@ -214,30 +213,30 @@ module nmt_olist_fv_harness
   end
 
   // Requests as the engine sees them
-  assign bus.dec_valid         = dec_q.valid;
-  assign bus.dec_op            = olist_op_e'(dec_q.op);
-  assign bus.dec_parent        = dec_q.parent;
-  assign bus.dec_entry         = '{
+  assign bus.dec_valid = dec_q.valid;
+  assign bus.dec_op = olist_op_e'(dec_q.op);
+  assign bus.dec_parent = dec_q.parent;
+  assign bus.dec_entry = '{
           id: entry_id_t'(dec_q.id),
           rank: base_q + key_t'(dec_q.rank),
           key: base_q + key_t'(dec_q.key)
       };
-  assign bus.dec_key           = base_q + key_t'(dec_q.request_key);
-  assign bus.dec_tag           = dec_q.tag;
-  assign bus.dec_pend_valid    = dec_q.pend_valid;
+  assign bus.dec_key = base_q + key_t'(dec_q.request_key);
+  assign bus.dec_tag = dec_q.tag;
+  assign bus.dec_pend_valid = dec_q.pend_valid;
   assign bus.dec_pend_eligible = dec_q.pend_eligible;
-  assign bus.dec_pend_key      = base_q + key_t'(dec_q.pend_key);
+  assign bus.dec_pend_key = base_q + key_t'(dec_q.pend_key);
 
-  assign bus.mnt_valid         = mnt_q.valid;
-  assign bus.mnt_op            = olist_op_e'(mnt_q.op);
-  assign bus.mnt_parent        = mnt_q.parent;
-  assign bus.mnt_entry         = '{
+  assign bus.mnt_valid = mnt_q.valid;
+  assign bus.mnt_op = olist_op_e'(mnt_q.op);
+  assign bus.mnt_parent = mnt_q.parent;
+  assign bus.mnt_entry = '{
           id: entry_id_t'(mnt_q.id),
           rank: base_q + key_t'(mnt_q.rank),
           key: base_q + key_t'(mnt_q.key)
       };
-  assign bus.mnt_key           = base_q + key_t'(mnt_q.request_key);
-  assign bus.mnt_tag           = mnt_q.tag;
+  assign bus.mnt_key = base_q + key_t'(mnt_q.request_key);
+  assign bus.mnt_tag = mnt_q.tag;
 
   // ==========================================================================
   // Reference lists in request order
@@ -353,7 +352,9 @@ module nmt_olist_fv_harness
   assign expected = expected_q[bus.rsp_tag];
 
   // Ids held by the caller, from the push until the response that frees them
-  assign exp_releases = exp_removes || (pushes(accepted.op) && exp_status == 3'(OLS_FULL)) ||
+  assign exp_releases = exp_removes || (pushes(
+      accepted.op
+  ) && exp_status == 3'(OLS_FULL)) ||
       (accepted.op == 3'd2 && exp_status == 3'(OLS_OK) && exp_id == accepted.id);
 
   always_ff @(posedge clk) begin
@@ -467,7 +468,8 @@ module nmt_olist_fv_harness
     c_init : cover (check_en);
     c_first_response : cover (check_en && bus.rsp_valid);
     c_deq_ok : cover (check_en && rsp_known && rsp_decision && rsp_ok);
-    c_order : cover (check_en && rsp_known && rsp_decision && rsp_ok && expected.chosen_listed &&
+    c_order :
+    cover (check_en && rsp_known && rsp_decision && rsp_ok && expected.chosen_listed &&
                      !expected.chosen_removed);
     c_chosen_removed : cover (check_en && rsp_known && expected.chosen_removed);
   end

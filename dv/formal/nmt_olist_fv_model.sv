@@ -12,16 +12,16 @@ module nmt_olist_fv_model #(
     input logic rst_n,
 
     // Accepted request, keys as offsets from the common base
-    input logic                                 accept,
-    input logic [                          2:0] op,
-    input logic [$clog2(PARENTS>1?PARENTS:2)-1:0] parent,
-    input logic [                $clog2(IDS)-1:0] id,
-    input logic [                      OFF_W-1:0] rank,
-    input logic [                      OFF_W-1:0] key,
-    input logic [                      OFF_W-1:0] request_key,
-    input logic                                 pend_valid,
-    input logic                                 pend_eligible,
-    input logic [                      OFF_W-1:0] pend_key,
+    input logic                                     accept,
+    input logic [                              2:0] op,
+    input logic [$clog2(PARENTS>1?PARENTS : 2)-1:0] parent,
+    input logic [                  $clog2(IDS)-1:0] id,
+    input logic [                        OFF_W-1:0] rank,
+    input logic [                        OFF_W-1:0] key,
+    input logic [                        OFF_W-1:0] request_key,
+    input logic                                     pend_valid,
+    input logic                                     pend_eligible,
+    input logic [                        OFF_W-1:0] pend_key,
 
     // Tracked id
     input logic [$clog2(IDS)-1:0] chosen,
@@ -30,19 +30,19 @@ module nmt_olist_fv_model #(
     output logic [IDS-1:0] listed,
 
     // Expected outcome of the accepted request
-    output logic [              2:0] exp_status,
+    output logic [            2:0] exp_status,
     output logic [$clog2(IDS)-1:0] exp_id,
-    output logic [          OFF_W-1:0] exp_rank,
-    output logic [          OFF_W-1:0] exp_key,
-    output logic [          OFF_W-1:0] exp_clamp,
-    output logic                       exp_removes,
-    output logic                       exp_nonempty,
+    output logic [      OFF_W-1:0] exp_rank,
+    output logic [      OFF_W-1:0] exp_key,
+    output logic [      OFF_W-1:0] exp_clamp,
+    output logic                   exp_removes,
+    output logic                   exp_nonempty,
 
     // Tracked id as the request finds it
-    output logic                       chosen_listed,
-    output logic [          OFF_W-1:0] chosen_rank,
-    output logic [          OFF_W-1:0] chosen_key,
-    output logic                       chosen_removed
+    output logic             chosen_listed,
+    output logic [OFF_W-1:0] chosen_rank,
+    output logic [OFF_W-1:0] chosen_key,
+    output logic             chosen_removed
 );
 
   localparam int unsigned ID_W = $clog2(IDS);
@@ -67,12 +67,12 @@ module nmt_olist_fv_model #(
   // --------------------------------------------------------------------------
   // Packed, so that the proof tools keep them as flops rather than memories
   // whose read ports would chain through one cell.
-  logic [IDS-1:0]                   listed_q;
-  logic [IDS-1:0][PARENT_IDX_W-1:0] parent_q;
-  logic [IDS-1:0][       OFF_W-1:0] rank_q;
-  logic [IDS-1:0][       OFF_W-1:0] key_q;
-  logic [IDS-1:0][     STAMP_W-1:0] stamp_q;
-  logic [         STAMP_W-1:0]      stamp_next_q;
+  logic [    IDS-1:0]                   listed_q;
+  logic [    IDS-1:0][PARENT_IDX_W-1:0] parent_q;
+  logic [    IDS-1:0][       OFF_W-1:0] rank_q;
+  logic [    IDS-1:0][       OFF_W-1:0] key_q;
+  logic [    IDS-1:0][     STAMP_W-1:0] stamp_q;
+  logic [STAMP_W-1:0]                   stamp_next_q;
 
   assign listed = listed_q;
 
@@ -88,7 +88,7 @@ module nmt_olist_fv_model #(
   // --------------------------------------------------------------------------
   logic               is_push;
   logic               is_decision;
-  logic [IDS-1:0]     on_parent;
+  logic [    IDS-1:0] on_parent;
   logic [COUNT_W-1:0] count;
   logic               full;
   logic               pushed_in;
@@ -137,8 +137,9 @@ module nmt_olist_fv_model #(
     best  = '0;
     for (int unsigned index = 0; index < IDS; index++) begin
       if (on_parent[index] && key_q[index] <= clamp) begin
-        if (!found || rank_q[index] < rank_q[best] ||
-            (rank_q[index] == rank_q[best] && older(stamp_q[index], stamp_q[best]))) begin
+        if (!found || rank_q[index] < rank_q[best] || (rank_q[index] == rank_q[best] && older(
+                stamp_q[index], stamp_q[best]
+            ))) begin
           found = 1'b1;
           best  = ID_W'(index);
         end
@@ -151,8 +152,9 @@ module nmt_olist_fv_model #(
     head         = '0;
     for (int unsigned index = 0; index < IDS; index++) begin
       if (on_parent[index]) begin
-        if (!head_found || rank_q[index] < rank_q[head] ||
-            (rank_q[index] == rank_q[head] && older(stamp_q[index], stamp_q[head]))) begin
+        if (!head_found || rank_q[index] < rank_q[head] || (rank_q[index] == rank_q[head] && older(
+                stamp_q[index], stamp_q[head]
+            ))) begin
           head_found = 1'b1;
           head       = ID_W'(index);
         end
@@ -207,9 +209,9 @@ module nmt_olist_fv_model #(
     end
 
     // Tracked id, after the push of a PUSH_DEQ and before the removal
-    chosen_listed  = on_parent[chosen] || (pushed_in && id == chosen);
-    chosen_rank    = listed_q[chosen] ? rank_q[chosen] : rank;
-    chosen_key     = listed_q[chosen] ? key_q[chosen] : key;
+    chosen_listed = on_parent[chosen] || (pushed_in && id == chosen);
+    chosen_rank = listed_q[chosen] ? rank_q[chosen] : rank;
+    chosen_key = listed_q[chosen] ? key_q[chosen] : key;
     chosen_removed = (exp_removes && exp_id == chosen) ||
         (is_decision && found_pushed && exp_status == ST_OK && id == chosen);
   end

@@ -6,7 +6,8 @@
 module nmt_olist_fv_sim_tb
   import nmt_pkg::*;
 #(
-    parameter int unsigned CYCLES = 40000
+    parameter int unsigned CYCLES     = 40000,
+    parameter bit          PUSH_EARLY = 1'b0
 );
 
   localparam int unsigned PARENTS = 2;
@@ -43,30 +44,31 @@ module nmt_olist_fv_sim_tb
   logic [   OFF_W-1:0] mnt_new_request_key;
 
   nmt_olist_fv_harness #(
-      .PARENTS(PARENTS),
-      .IDS    (IDS),
-      .OFF_W  (OFF_W)
+      .PARENTS   (PARENTS),
+      .IDS       (IDS),
+      .OFF_W     (OFF_W),
+      .PUSH_EARLY(PUSH_EARLY)
   ) u_harness (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .chosen_in            (chosen_in),
-      .base_in              (base_in),
-      .dec_new_valid        (dec_new_valid),
-      .dec_new_op           (dec_new_op),
-      .dec_new_parent       (dec_new_parent),
-      .dec_new_id           (dec_new_id),
-      .dec_new_rank         (dec_new_rank),
-      .dec_new_key          (dec_new_key),
-      .dec_new_request_key  (dec_new_request_key),
-      .dec_new_pend_valid   (dec_new_pend_valid),
-      .dec_new_pend_key     (dec_new_pend_key),
-      .mnt_new_valid        (mnt_new_valid),
-      .mnt_new_op           (mnt_new_op),
-      .mnt_new_parent       (mnt_new_parent),
-      .mnt_new_id           (mnt_new_id),
-      .mnt_new_rank         (mnt_new_rank),
-      .mnt_new_key          (mnt_new_key),
-      .mnt_new_request_key  (mnt_new_request_key)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .chosen_in          (chosen_in),
+      .base_in            (base_in),
+      .dec_new_valid      (dec_new_valid),
+      .dec_new_op         (dec_new_op),
+      .dec_new_parent     (dec_new_parent),
+      .dec_new_id         (dec_new_id),
+      .dec_new_rank       (dec_new_rank),
+      .dec_new_key        (dec_new_key),
+      .dec_new_request_key(dec_new_request_key),
+      .dec_new_pend_valid (dec_new_pend_valid),
+      .dec_new_pend_key   (dec_new_pend_key),
+      .mnt_new_valid      (mnt_new_valid),
+      .mnt_new_op         (mnt_new_op),
+      .mnt_new_parent     (mnt_new_parent),
+      .mnt_new_id         (mnt_new_id),
+      .mnt_new_rank       (mnt_new_rank),
+      .mnt_new_key        (mnt_new_key),
+      .mnt_new_request_key(mnt_new_request_key)
   );
 
   // --------------------------------------------------------------------------
@@ -88,22 +90,22 @@ module nmt_olist_fv_sim_tb
     if (cycle % 2000 == 0) begin
       load = $urandom_range(30, 100);
     end
-    dec_new_valid         = $urandom_range(0, 99) < load;
-    dec_new_op            = pick_op($urandom_range(0, 99));
-    dec_new_parent        = PARENT_W'($urandom_range(0, PARENTS - 1));
-    dec_new_id            = ID_W'($urandom);
-    dec_new_rank          = OFF_W'($urandom);
-    dec_new_key           = OFF_W'($urandom);
-    dec_new_request_key   = OFF_W'($urandom);
-    dec_new_pend_valid    = $urandom_range(0, 9) == 0;
-    dec_new_pend_key      = OFF_W'($urandom);
-    mnt_new_valid         = $urandom_range(0, 99) < load / 2;
-    mnt_new_op            = pick_op($urandom_range(0, 99));
-    mnt_new_parent        = PARENT_W'($urandom_range(0, PARENTS - 1));
-    mnt_new_id            = ID_W'($urandom);
-    mnt_new_rank          = OFF_W'($urandom);
-    mnt_new_key           = OFF_W'($urandom);
-    mnt_new_request_key   = OFF_W'($urandom);
+    dec_new_valid       = $urandom_range(0, 99) < load;
+    dec_new_op          = pick_op($urandom_range(0, 99));
+    dec_new_parent      = PARENT_W'($urandom_range(0, PARENTS - 1));
+    dec_new_id          = ID_W'($urandom);
+    dec_new_rank        = OFF_W'($urandom);
+    dec_new_key         = OFF_W'($urandom);
+    dec_new_request_key = OFF_W'($urandom);
+    dec_new_pend_valid  = $urandom_range(0, 9) == 0;
+    dec_new_pend_key    = OFF_W'($urandom);
+    mnt_new_valid       = $urandom_range(0, 99) < load / 2;
+    mnt_new_op          = pick_op($urandom_range(0, 99));
+    mnt_new_parent      = PARENT_W'($urandom_range(0, PARENTS - 1));
+    mnt_new_id          = ID_W'($urandom);
+    mnt_new_rank        = OFF_W'($urandom);
+    mnt_new_key         = OFF_W'($urandom);
+    mnt_new_request_key = OFF_W'($urandom);
   end
 
   // --------------------------------------------------------------------------
@@ -127,11 +129,12 @@ module nmt_olist_fv_sim_tb
 
   always @(posedge clk) begin
     if (trace && u_harness.accept) begin
-      $display("cycle %0d accept tag %0d op %0d parent %0d id %0d rank %0d key %0d request %0d pend %0b%0b %0d",
-               cycle, u_harness.accepted.tag, u_harness.accepted.op, u_harness.accepted.parent,
-               u_harness.accepted.id, u_harness.accepted.rank, u_harness.accepted.key,
-               u_harness.accepted.request_key, u_harness.accepted.pend_valid,
-               u_harness.accepted.pend_eligible, u_harness.accepted.pend_key);
+      $display(
+          "cycle %0d accept tag %0d op %0d parent %0d id %0d rank %0d key %0d request %0d pend %0b%0b %0d",
+          cycle, u_harness.accepted.tag, u_harness.accepted.op, u_harness.accepted.parent,
+          u_harness.accepted.id, u_harness.accepted.rank, u_harness.accepted.key,
+          u_harness.accepted.request_key, u_harness.accepted.pend_valid,
+          u_harness.accepted.pend_eligible, u_harness.accepted.pend_key);
     end
     if (trace && u_harness.bus.rsp_valid) begin
       $display("cycle %0d respond tag %0d status %0d id %0d", cycle, u_harness.bus.rsp_tag,
@@ -147,15 +150,16 @@ module nmt_olist_fv_sim_tb
         removals <= removals + 1;
       end
       if (!u_harness.ok_result) begin
-        $display("cycle %0d tag %0d op %0d parent %0d: status %0d id %0d rank %0d key %0d clamp %0d",
-                 cycle, u_harness.bus.rsp_tag, u_harness.bus.rsp_op, u_harness.bus.rsp_parent,
-                 u_harness.bus.rsp_status, u_harness.bus.rsp_entry.id,
-                 u_harness.bus.rsp_entry.rank - u_harness.base_q,
-                 u_harness.bus.rsp_entry.key - u_harness.base_q,
-                 u_harness.bus.rsp_key - u_harness.base_q);
-        $display("  expected status %0d id %0d rank %0d key %0d clamp %0d", u_harness.expected.status,
-                 u_harness.expected.id, u_harness.expected.rank, u_harness.expected.key,
-                 u_harness.expected.clamp);
+        $display(
+            "cycle %0d tag %0d op %0d parent %0d: status %0d id %0d rank %0d key %0d clamp %0d",
+            cycle, u_harness.bus.rsp_tag, u_harness.bus.rsp_op, u_harness.bus.rsp_parent,
+            u_harness.bus.rsp_status, u_harness.bus.rsp_entry.id,
+            u_harness.bus.rsp_entry.rank - u_harness.base_q,
+            u_harness.bus.rsp_entry.key - u_harness.base_q,
+            u_harness.bus.rsp_key - u_harness.base_q);
+        $display("  expected status %0d id %0d rank %0d key %0d clamp %0d",
+                 u_harness.expected.status, u_harness.expected.id, u_harness.expected.rank,
+                 u_harness.expected.key, u_harness.expected.clamp);
       end
       if (u_harness.rsp_returns_chosen) begin
         chosen_hits <= chosen_hits + 1;
@@ -163,8 +167,8 @@ module nmt_olist_fv_sim_tb
     end
     if (cycle == CYCLES) begin
       if (responses < CYCLES / 16 || removals == 0 || chosen_hits == 0) begin
-        $fatal(1, "FAIL: %0d responses, %0d removals, %0d of the tracked id", responses,
-               removals, chosen_hits);
+        $fatal(1, "FAIL: %0d responses, %0d removals, %0d of the tracked id", responses, removals,
+               chosen_hits);
       end
       $display("PASS: %0d cycles, %0d responses, %0d removals, %0d of the tracked id", cycle,
                responses, removals, chosen_hits);

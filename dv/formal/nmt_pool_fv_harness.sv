@@ -49,10 +49,10 @@ module nmt_pool_fv_harness #(
   assign release_ptr = rst_n && bus.init_done && free_in && 32'(free_ptr_in) < POOL_SIZE &&
       used_q[free_ptr_in];
 
-  assign bus.alloc_take  = take;
+  assign bus.alloc_take = take;
   assign bus.alloc_avoid = avoid_in;
-  assign bus.free_valid  = release_ptr;
-  assign bus.free_ptr    = free_ptr_in;
+  assign bus.free_valid = release_ptr;
+  assign bus.free_ptr = free_ptr_in;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -84,11 +84,11 @@ module nmt_pool_fv_harness #(
   logic ready_when_free;
 
   always_comb begin
-    check_en = rst_n && bus.init_done;
+    check_en         = rst_n && bus.init_done;
     offered_in_range = !bus.alloc_ready || 32'(bus.alloc_ptr) < POOL_SIZE;
-    offered_free = !bus.alloc_ready || !used_q[bus.alloc_ptr];
+    offered_free     = !bus.alloc_ready || !used_q[bus.alloc_ptr];
     counts_conserved = COUNT_W'(bus.free_count + used_count) == COUNT_W'(POOL_SIZE);
-    ready_when_free = !bus.alloc_ready || bus.free_count != '0;
+    ready_when_free  = !bus.alloc_ready || bus.free_count != '0;
   end
 
 `ifdef FORMAL

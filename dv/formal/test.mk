@@ -11,7 +11,7 @@ FORMAL_SIM_SEEDS := 1 2 3
 FORMAL_SIM_FILES := $(FORMAL_DIR)/nmt_olist_fv_model.sv $(FORMAL_DIR)/nmt_olist_fv_harness.sv \
                     $(FORMAL_DIR)/nmt_olist_fv_sva.sv $(FORMAL_DIR)/nmt_olist_fv_sim_tb.sv
 
-.PHONY: formal formal-pool formal-olist formal-sim
+.PHONY: formal formal-pool formal-olist formal-sim formal-sim-push-early
 
 formal: formal-pool formal-olist
 
@@ -38,18 +38,31 @@ formal-olist: $(FORMAL_RTL) $(FORMAL_DIR)/nmt_olist.sby $(FORMAL_SIM_FILES)
 # ----------------------------------------------------------------------------
 # The same properties as concurrent SVA, on a random stream
 # ----------------------------------------------------------------------------
-$(FORMAL_BUILD)/sim/Vnmt_olist_fv_sim_tb: $(FORMAL_RTL) $(FORMAL_SIM_FILES)
+# sim        callers push an id again after the response that removed it
+# push_early callers push it again once its removal is accepted
+FORMAL_SIM_PARAMS_sim        := -GPUSH_EARLY=0
+FORMAL_SIM_PARAMS_push_early := -GPUSH_EARLY=1
+
+$(FORMAL_BUILD)/%/Vnmt_olist_fv_sim_tb: $(FORMAL_RTL) $(FORMAL_SIM_FILES)
 	@mkdir -p $(@D)
 	$(VERILATOR) --binary --timing --assert --build-jobs 1 -Wno-fatal -Wno-lint -Wno-style \
-	  -CFLAGS -O1 --top-module nmt_olist_fv_sim_tb --Mdir $(@D) \
+	  -CFLAGS -O1 --top-module nmt_olist_fv_sim_tb $(FORMAL_SIM_PARAMS_$*) --Mdir $(@D) \
 	  -f rtl/olist/olist.f $(FORMAL_SIM_FILES) > $(@D)/build.log 2>&1 \
 	  || { tail -n 40 $(@D)/build.log; exit 1; }
 
-formal-sim: $(FORMAL_BUILD)/sim/Vnmt_olist_fv_sim_tb
+define formal_sim_run
 	@for seed in $(FORMAL_SIM_SEEDS); do \
-	  $< +verilator+seed+$$seed > $(FORMAL_BUILD)/sim/seed_$$seed.log 2>&1 \
-	    || { tail -n 20 $(FORMAL_BUILD)/sim/seed_$$seed.log; exit 1; }; \
-	  grep -q '^PASS' $(FORMAL_BUILD)/sim/seed_$$seed.log \
+	  $(FORMAL_BUILD)/$(1)/Vnmt_olist_fv_sim_tb +verilator+seed+$$seed \
+	    > $(FORMAL_BUILD)/$(1)/seed_$$seed.log 2>&1 \
+	    || { tail -n 20 $(FORMAL_BUILD)/$(1)/seed_$$seed.log; exit 1; }; \
+	  grep -q '^PASS' $(FORMAL_BUILD)/$(1)/seed_$$seed.log \
 	    || { echo "seed $$seed: no PASS line"; exit 1; }; \
-	  echo "formal-sim seed $$seed: $$(grep '^PASS' $(FORMAL_BUILD)/sim/seed_$$seed.log)"; \
+	  echo "$(1) seed $$seed: $$(grep '^PASS' $(FORMAL_BUILD)/$(1)/seed_$$seed.log)"; \
 	done
+endef
+
+formal-sim: $(FORMAL_BUILD)/sim/Vnmt_olist_fv_sim_tb
+	$(call formal_sim_run,sim)
+
+formal-sim-push-early: $(FORMAL_BUILD)/push_early/Vnmt_olist_fv_sim_tb
+	$(call formal_sim_run,push_early)
