@@ -1,20 +1,29 @@
 # ============================================================================
 # nmt_olist.sby : ordered-list engine bounded proof
 # ============================================================================
-# Depth 40 covers the reset cycle, the initialization walk (init_done in
-# step 15) and a push, a second request on the same parent two cycles later
-# and both of their responses.
+# The walk ends in step 12 and an idle engine answers 14 cycles after it
+# accepts. Depth 40 covers a push and a second request on the same parent
+# two cycles later with both responses, when the second waits no more than
+# 10 cycles. The dec task drives the decision port alone with four ids and
+# 2-bit key offsets.
+
+[tasks]
+both
+dec
 
 [options]
 mode bmc
 depth 40
 
 [engines]
-smtbmc yices
+abc bmc3
 
 [script]
-read_slang -DFORMAL --top nmt_olist_fv_harness -I . nmt_pkg.sv nmt_ram_1r1w.sv nmt_fifo_flop.sv nmt_fifo.sv nmt_olist_if.sv nmt_pool_if.sv nmt_pool.sv nmt_olist_min_tree.sv nmt_olist_desc_store.sv nmt_olist_arbiter.sv nmt_olist_rows.sv nmt_olist_edit.sv nmt_olist_desc_update.sv nmt_olist_held.sv nmt_olist_hazard.sv nmt_olist_order.sv nmt_olist_stages.sv nmt_olist.sv nmt_olist_fv_model.sv nmt_olist_fv_harness.sv
+both: read_slang -DFORMAL --top nmt_olist_fv_harness -I . nmt_pkg.sv nmt_ram_1r1w.sv nmt_fifo_flop.sv nmt_fifo.sv nmt_olist_if.sv nmt_pool_if.sv nmt_pool.sv nmt_olist_min_tree.sv nmt_olist_desc_store.sv nmt_olist_arbiter.sv nmt_olist_rows.sv nmt_olist_edit.sv nmt_olist_desc_update.sv nmt_olist_held.sv nmt_olist_hazard.sv nmt_olist_order.sv nmt_olist_stages.sv nmt_olist.sv nmt_olist_fv_model.sv nmt_olist_fv_harness.sv
+dec: read_slang -DFORMAL --top nmt_olist_fv_harness -G MNT_EN=0 -G IDS=4 -G OFF_W=2 -I . nmt_pkg.sv nmt_ram_1r1w.sv nmt_fifo_flop.sv nmt_fifo.sv nmt_olist_if.sv nmt_pool_if.sv nmt_pool.sv nmt_olist_min_tree.sv nmt_olist_desc_store.sv nmt_olist_arbiter.sv nmt_olist_rows.sv nmt_olist_edit.sv nmt_olist_desc_update.sv nmt_olist_held.sv nmt_olist_hazard.sv nmt_olist_order.sv nmt_olist_stages.sv nmt_olist.sv nmt_olist_fv_model.sv nmt_olist_fv_harness.sv
 prep -flatten -top nmt_olist_fv_harness
+memory_map
+opt -fast
 
 [files]
 ../../rtl/nmt_pkg.sv

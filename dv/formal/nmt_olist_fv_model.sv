@@ -47,7 +47,7 @@ module nmt_olist_fv_model #(
 
   localparam int unsigned ID_W = $clog2(IDS);
   localparam int unsigned PARENT_IDX_W = $clog2(PARENTS > 1 ? PARENTS : 2);
-  localparam int unsigned COUNT_W = $clog2(IDS + 2);
+  localparam int unsigned COUNT_W = $clog2((IDS > LIST_MAX ? IDS : LIST_MAX) + 2);
 
   // Operation and status codes of the engine ports
   localparam logic [2:0] OP_PUSH = 3'd0;

@@ -11,9 +11,9 @@ FORMAL_SIM_SEEDS := 1 2 3
 FORMAL_SIM_FILES := $(FORMAL_DIR)/nmt_olist_fv_model.sv $(FORMAL_DIR)/nmt_olist_fv_harness.sv \
                     $(FORMAL_DIR)/nmt_olist_fv_sva.sv $(FORMAL_DIR)/nmt_olist_fv_sim_tb.sv
 
-.PHONY: formal formal-pool formal-olist formal-sim formal-sim-push-early
+.PHONY: formal formal-pool formal-olist formal-olist-dec formal-sim formal-sim-push-early
 
-formal: formal-pool formal-olist
+formal: formal-pool formal-olist-dec formal-olist
 
 # ----------------------------------------------------------------------------
 # Proofs
@@ -33,7 +33,10 @@ formal-pool: $(FORMAL_RTL) $(FORMAL_DIR)/nmt_pool.sby $(FORMAL_DIR)/nmt_pool_fv_
 	$(call formal_run,pool_prove,nmt_pool.sby,prove)
 
 formal-olist: $(FORMAL_RTL) $(FORMAL_DIR)/nmt_olist.sby $(FORMAL_SIM_FILES)
-	$(call formal_run,olist_bmc,nmt_olist.sby,)
+	$(call formal_run,olist_both,nmt_olist.sby,both)
+
+formal-olist-dec: $(FORMAL_RTL) $(FORMAL_DIR)/nmt_olist.sby $(FORMAL_SIM_FILES)
+	$(call formal_run,olist_dec,nmt_olist.sby,dec)
 
 # ----------------------------------------------------------------------------
 # The same properties as concurrent SVA, on a random stream
