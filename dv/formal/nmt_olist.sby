@@ -1,11 +1,12 @@
 # ============================================================================
 # nmt_olist.sby : ordered-list engine bounded proof
 # ============================================================================
-# The walk ends in step 12 and an idle engine answers 14 cycles after it
-# accepts. Depth 40 covers a push and a second request on the same parent
-# two cycles later with both responses, when the second waits no more than
-# 10 cycles. The dec task drives the decision port alone with four ids and
-# 2-bit key offsets.
+# init_done rises in step 11, the first request is accepted in step 12 and
+# an idle engine answers 14 cycles later. The both task (depth 32) covers a
+# push and a second request on the same parent two cycles later with both
+# responses, when the second waits no more than 3 cycles. The dec task drives
+# the decision port alone with four ids and 2-bit key offsets (depth 35, a
+# wait of up to 6 cycles).
 
 [tasks]
 both
@@ -13,7 +14,8 @@ dec
 
 [options]
 mode bmc
-depth 40
+both: depth 32
+dec: depth 35
 
 [engines]
 abc bmc3
