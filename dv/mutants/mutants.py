@@ -430,16 +430,20 @@ def run(args):
     build = os.path.abspath(args.build)
     os.makedirs(build, exist_ok=True)
 
-    # Each test must pass on the unchanged copy first.
-    baseline = os.path.join(build, "baseline")
-    make_copy(baseline)
+    # Each test must pass on the unchanged tree first. It runs in the tree
+    # itself, so that testbenches already built by make test are reused.
     for test in sorted({row["test"] for row in rows}):
         log = os.path.join(build, "baseline-%s.log" % test)
-        if run_test(baseline, test, log, args.timeout) != "pass":
+        if run_test(ROOT, test, log, args.timeout) != "pass":
             sys.exit("baseline %s does not pass, see %s" % (test, log))
 
+    # Top-level rows rebuild the largest testbench, so they start first.
+    order = sorted(range(len(rows)), key=lambda index: not rows[index]["test"].startswith("test-top-"))
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        verdicts = list(pool.map(lambda row: run_mutant(build, row, args.timeout), rows))
+        outcomes = pool.map(lambda index: run_mutant(build, rows[index], args.timeout), order)
+        verdicts = [None] * len(rows)
+        for index, verdict in zip(order, outcomes):
+            verdicts[index] = verdict
 
     # A survivor listed for eqy counts only when its proof succeeds.
     equivalent = read_equivalent()

@@ -17,10 +17,10 @@ TOP_MODEL_CFLAGS ?= -I$(CURDIR)/dv/model
 # The wide list rows give very large generated functions, which take several
 # times longer to compile at -O2 than at -O1 for little run time.
 TOP_JOBS       ?= $(shell nproc)
-TOP_VFLAGS     := --binary --build-jobs $(TOP_JOBS) --timing --assert --timescale 1ps/1ps \
+TOP_VFLAGS     := --main --exe --timing --assert --timescale 1ps/1ps \
                   --x-assign unique --x-initial unique -Wno-fatal \
-                  -CFLAGS "-O1 $(TOP_MODEL_CFLAGS)" \
-                  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1" --top-module nmt_top_tb -o Vnmt_top_tb
+                  -CFLAGS "-O1 $(TOP_MODEL_CFLAGS)" --top-module nmt_top_tb -o Vnmt_top_tb
+TOP_CXX_OPT    := OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1
 
 # ----------------------------------------------------------------------------
 # Builds
@@ -29,8 +29,9 @@ TOP_VFLAGS     := --binary --build-jobs $(TOP_JOBS) --timing --assert --timescal
 tb-top-reduced: $(BUILD)/top/reduced/Vnmt_top_tb
 tb-top-full: $(BUILD)/top/full/Vnmt_top_tb
 
-# Verilating takes most of the build, so it has its own stamp. A change to
-# the C model alone only recompiles its objects and relinks.
+# Verilating has its own stamp, so a change to the C model alone only
+# recompiles its objects and relinks. Verilator exits before the compile
+# starts, because it holds over a gigabyte that the compile jobs need.
 $(BUILD)/top/%/verilated.ok: $(TOP_TB_SOURCES) $(TOP_TB_HEADERS) $(TOP_RTL)
 	@mkdir -p $(@D)
 	@echo "building top testbench ($*)"
@@ -41,7 +42,8 @@ $(BUILD)/top/%/verilated.ok: $(TOP_TB_SOURCES) $(TOP_TB_HEADERS) $(TOP_RTL)
 	@touch $@
 
 $(BUILD)/top/%/Vnmt_top_tb: $(BUILD)/top/%/verilated.ok $(TOP_MODEL_C) $(wildcard dv/model/*.h)
-	@$(MAKE) --no-print-directory -C $(@D) -f Vnmt_top_tb.mk Vnmt_top_tb >> $(@D)/build.log 2>&1 || \
+	@$(MAKE) --no-print-directory -C $(@D) -f Vnmt_top_tb.mk -j$(TOP_JOBS) $(TOP_CXX_OPT) \
+	  Vnmt_top_tb >> $(@D)/build.log 2>&1 || \
 	  { tail -40 $(@D)/build.log; echo "FAIL: top testbench link ($*)"; exit 1; }
 	@touch $@
 
