@@ -388,12 +388,12 @@ def apply(folder, row):
     return number
 
 
-def run_test(folder, test, log, timeout):
-    # Several mutants build the top testbench at once, so each build takes
-    # only two compile jobs. A run that times out is stopped with its whole
-    # process group, so that no compiler outlives it.
+def run_test(folder, test, log, timeout, extra=()):
+    # A run that times out is stopped with its whole process group, so that
+    # no compiler outlives it.
     with open(log, "w") as handle:
-        process = subprocess.Popen(["make", "-C", folder, "BUILD=build", "TOP_JOBS=2", test],
+        process = subprocess.Popen(["make", "-C", folder, "BUILD=build", "TOP_JOBS=2", test]
+                                   + list(extra),
                                    stdout=handle, stderr=subprocess.STDOUT,
                                    start_new_session=True)
         try:
@@ -405,19 +405,145 @@ def run_test(folder, test, log, timeout):
     return "pass" if returncode == 0 else "fail"
 
 
-def run_mutant(build, row, timeout):
-    folder = os.path.join(build, row["id"])
-    make_copy(folder)
-    if apply(folder, row) is None:
-        return "gone"
-    log = os.path.join(build, row["id"] + ".log")
-    outcome = run_test(folder, row["test"], log, timeout)
+def verdict(outcome, log):
     if outcome == "pass":
         return "survived"
     if outcome == "timeout":
         return "timeout"
     with open(log, errors="replace") as handle:
         return "killed" if KILL_EVIDENCE.search(handle.read()) else "no build"
+
+
+def run_mutant(build, row, timeout):
+    folder = os.path.join(build, row["id"])
+    make_copy(folder)
+    if apply(folder, row) is None:
+        return "gone"
+    log = os.path.join(build, row["id"] + ".log")
+    return verdict(run_test(folder, row["test"], log, timeout), log)
+
+
+# ----------------------------------------------------------------------------
+# Top-level rows in one shared copy
+# ----------------------------------------------------------------------------
+# Every top-level row would otherwise rebuild the top testbench. They are
+# planted together in one copy instead, each behind a comparison with a
+# number given at run time (+mutant=N), so that one build serves them all.
+# The copy must pass each test with no number given before it is used, and
+# a row whose line cannot be rewritten that way gets a copy of its own.
+SELECT_FILE = os.path.join("build", "nmt_mutant_select.sv")
+SELECT_TEXT = """// nmt_mutant_select.sv : run-time choice of one planted test bug
+package nmt_mutant_pkg;
+  int unsigned selected = 0;
+endpackage
+
+module nmt_mutant_select;
+  initial begin
+    if (!$value$plusargs("mutant=%d", nmt_mutant_pkg::selected)) begin
+      nmt_mutant_pkg::selected = 0;
+    end
+  end
+endmodule
+
+bind nmt_top_tb nmt_mutant_select u_mutant_select ();
+"""
+ASSIGNMENT = re.compile(r"^((?:assign\s+)?[A-Za-z_][\w.\[\]:]*\s*(?:<=|=)\s*)(.+);$")
+
+
+def is_top_level(row):
+    return row["test"].startswith("test-top-")
+
+
+def groups(text):
+    """Start and end of every parenthesized group of the text."""
+    found, stack = [], []
+    for index, char in enumerate(text):
+        if char == "(":
+            stack.append(index)
+        elif char == ")" and stack:
+            found.append((stack.pop(), index + 1))
+    return found
+
+
+def single_expression(group):
+    depth = 0
+    for char in group[1:-1]:
+        if char in "([{":
+            depth += 1
+        elif char in ")]}":
+            depth -= 1
+        elif char in ",;" and depth == 0:
+            return False
+    return depth == 0
+
+
+def schema_code(old, new, number):
+    """The line with the old and new text chosen at run time, or None."""
+    select = "(nmt_mutant_pkg::selected == %d)" % number
+    old_match, new_match = ASSIGNMENT.match(old), ASSIGNMENT.match(new)
+    if old_match and new_match and old_match.group(1) == new_match.group(1):
+        return "%s%s ? (%s) : (%s);" % (old_match.group(1), select, new_match.group(2),
+                                         old_match.group(2))
+    prefix = len(os.path.commonprefix([old, new]))
+    suffix = 0
+    while suffix < min(len(old), len(new)) - prefix and old[-1 - suffix] == new[-1 - suffix]:
+        suffix += 1
+    around = [(start, end) for start, end in groups(old)
+              if start <= prefix and end >= len(old) - suffix]
+    if not around:
+        return None
+    start, end = min(around, key=lambda group: group[1] - group[0])
+    old_group = old[start:end]
+    new_group = new[start:len(new) - (len(old) - end)]
+    if not (single_expression(old_group) and new_group.startswith("(")
+            and new_group.endswith(")") and single_expression(new_group)):
+        return None
+    return "%s(%s ? %s : %s)%s" % (old[:start], select, new_group, old_group, old[end:])
+
+
+def plant_schema(folder, rows):
+    """Plants the rows that can share the copy and returns them."""
+    make_copy(folder)
+    planted = []
+    for row in rows:
+        path = os.path.join(folder, row["file"])
+        if not os.path.exists(path):
+            continue
+        with open(path) as handle:
+            lines = handle.readlines()
+        number = int(row["line"])
+        matches = [index for index, text in enumerate(lines) if code_part(text) == row["old"]]
+        if number - 1 not in matches:
+            if len(matches) != 1:
+                continue
+            number = matches[0] + 1
+        code = schema_code(row["old"], row["new"], int(row["id"].lstrip("m")))
+        if code is None:
+            continue
+        text = lines[number - 1]
+        indent = text[:len(text) - len(text.lstrip())]
+        comment = text.split("//", 1)[1] if "//" in text else None
+        lines[number - 1] = indent + code + (" //" + comment if comment else "\n")
+        with open(path, "w") as handle:
+            handle.writelines(lines)
+        planted.append(row)
+    os.makedirs(os.path.join(folder, os.path.dirname(SELECT_FILE)), exist_ok=True)
+    with open(os.path.join(folder, SELECT_FILE), "w") as handle:
+        handle.write(SELECT_TEXT)
+    for size in ("reduced", "full"):
+        flist = os.path.join(folder, "rtl", "nmt_%s.f" % size)
+        with open(flist) as handle:
+            text = handle.read()
+        with open(flist, "w") as handle:
+            handle.write(SELECT_FILE + "\n" + text)
+    return planted
+
+
+def run_schema_row(folder, build, row, timeout):
+    log = os.path.join(build, row["id"] + ".log")
+    extra = ["TOP_PLUSARGS=+mutant=%d" % int(row["id"].lstrip("m")),
+             "TOP_LOGS=build/top/logs-%s" % row["id"]]
+    return verdict(run_test(folder, row["test"], log, timeout, extra), log)
 
 
 def run(args):
@@ -437,13 +563,31 @@ def run(args):
         if run_test(ROOT, test, log, args.timeout) != "pass":
             sys.exit("baseline %s does not pass, see %s" % (test, log))
 
-    # Top-level rows rebuild the largest testbench, so they start first.
-    order = sorted(range(len(rows)), key=lambda index: not rows[index]["test"].startswith("test-top-"))
+    # The shared copy of the top-level rows is built by its own baseline runs.
+    schema = os.path.join(build, "schema")
+    shared = plant_schema(schema, [row for row in rows if is_top_level(row)])
+    for test in sorted({row["test"] for row in shared}):
+        log = os.path.join(build, "schema-%s.log" % test)
+        if run_test(schema, test, log, args.timeout) != "pass":
+            print("shared copy fails %s with no mutant selected (see %s), so every "
+                  "top-level row gets a copy of its own" % (test, log))
+            shared = []
+            break
+    shared_ids = {row["id"] for row in shared}
+
+    def job(row):
+        if row["id"] in shared_ids:
+            return run_schema_row(schema, build, row, args.timeout)
+        return run_mutant(build, row, args.timeout)
+
+    # Rows that rebuild the top testbench start first.
+    order = sorted(range(len(rows)),
+                   key=lambda index: not (is_top_level(rows[index])
+                                          and rows[index]["id"] not in shared_ids))
+    verdicts = [None] * len(rows)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        outcomes = pool.map(lambda index: run_mutant(build, rows[index], args.timeout), order)
-        verdicts = [None] * len(rows)
-        for index, verdict in zip(order, outcomes):
-            verdicts[index] = verdict
+        for index, outcome in zip(order, pool.map(lambda index: job(rows[index]), order)):
+            verdicts[index] = outcome
 
     # A survivor listed for eqy counts only when its proof succeeds.
     equivalent = read_equivalent()

@@ -16,7 +16,9 @@ TOP_MODEL_CFLAGS ?= -I$(CURDIR)/dv/model
 # shows up as a failure rather than as a lucky zero.
 # The wide list rows give very large generated functions, which take several
 # times longer to compile at -O2 than at -O1 for little run time.
-TOP_JOBS       ?= $(shell nproc)
+# Each compile job of the top testbench takes about 2 GB, so two jobs per
+# build keep the reduced and full builds of a parallel make within memory.
+TOP_JOBS       ?= 2
 TOP_VFLAGS     := --main --exe --timing --assert --timescale 1ps/1ps \
                   --x-assign unique --x-initial unique -Wno-fatal \
                   -CFLAGS "-O1 $(TOP_MODEL_CFLAGS)" --top-module nmt_top_tb -o Vnmt_top_tb
@@ -51,12 +53,17 @@ $(BUILD)/top/%/Vnmt_top_tb: $(BUILD)/top/%/verilated.ok $(TOP_MODEL_C) $(wildcar
 # Runs
 # ----------------------------------------------------------------------------
 # $(call top_run,build,test,seed name,simulator seed). A run passes only with
-# exit code zero, the PASSED line and no error line in its log.
+# exit code zero, the PASSED line and no error line in its log. TOP_PLUSARGS
+# is passed to every run and TOP_LOGS moves the logs, so that runs of one
+# test against a shared build can go side by side.
+TOP_LOGS     ?= $(BUILD)/top/logs
+TOP_PLUSARGS ?=
+
 define top_run
-	@mkdir -p $(BUILD)/top/logs
-	@log=$(BUILD)/top/logs/$(2)-$(1)-$(3).log; rc=0; \
+	@mkdir -p $(TOP_LOGS)
+	@log=$(TOP_LOGS)/$(2)-$(1)-$(3).log; rc=0; \
 	  $(BUILD)/top/$(1)/Vnmt_top_tb +test=$(2) +seed=$(3) \
-	    +verilator+seed+$(4) +verilator+rand+reset+2 > $$log 2>&1 || rc=$$?; \
+	    +verilator+seed+$(4) +verilator+rand+reset+2 $(TOP_PLUSARGS) > $$log 2>&1 || rc=$$?; \
 	  if [ $$rc -ne 0 ] || ! grep -q '^TEST PASSED' $$log || grep -q '%Error\|ERROR:' $$log; then \
 	    grep -m 20 '%Error\|ERROR:\|TEST' $$log || tail -20 $$log; \
 	    echo "FAIL: $(2) $(1) seed $(3), log in $$log"; exit 1; \
