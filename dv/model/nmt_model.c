@@ -93,6 +93,7 @@ typedef struct {
   uint32_t flow_count;
   uint32_t prev;
   uint32_t next;
+  uint64_t outcome_listed;
 } mtenant_t;
 
 typedef struct {
@@ -115,6 +116,7 @@ typedef struct {
   uint64_t last_w;
   uint32_t tenant_first;
   uint64_t weight_sum;
+  uint64_t last_decision;
 
   /* Charges waiting to land, in decision order */
   charge_t *charges;
@@ -214,6 +216,11 @@ typedef struct {
   uint64_t last_wait;
   uint64_t decisions;
   uint32_t dropped;
+
+  /* Inputs that met a decision in its own cycle, for the pipeline tests */
+  uint64_t event_cycle;
+  uint64_t outcome_cycle;
+  uint64_t meets[NMT_MEET_KINDS];
 
   /* Optional fluid-share checker fed in visibility order */
   fluid_check_t *fluid;
@@ -654,6 +661,7 @@ static void refill_start(uint32_t id) {
 static void refill_outcome(uint32_t id) {
   mtenant_t *t = &model.tenant[id];
 
+  model.outcome_cycle = model.cycle;
   if (t->head == NONE) {
     if (t->flow_first != NONE) {
       refill_start(id);
@@ -665,6 +673,7 @@ static void refill_outcome(uint32_t id) {
   if (!t->rate || t->tokens >= 0 || ceil_release(t->grant_release) <= now_ns()) {
     tenant_tag_new_backlog(t);
     tenant_list(id);
+    t->outcome_listed = model.cycle;
     return;
   }
   tenant_wait(id, t->grant_release);
@@ -1488,6 +1497,13 @@ static int decide(uint32_t *flow, uint32_t *class_id, uint32_t *len, unsigned lo
   *len = h->len;
   *time_ns = now_ns();
   h->state = NMT_FLOW_IN_SERVICE;
+  if (model.event_cycle == model.cycle && model.outcome_cycle == model.cycle &&
+      model.have_release && model.last_release == model.cycle)
+    model.meets[NMT_MEET_ALL]++;
+  if (t->outcome_listed == model.cycle && c->last_decision != 0 &&
+      model.cycle - c->last_decision <= 2)
+    model.meets[NMT_MEET_OUTCOME]++;
+  c->last_decision = model.cycle;
   if (model.fluid && fluid_grant(model.fluid, hid, h->len) != FLUID_OK) model.fluid_failures++;
   bound_releases(k, tid, hid);
 
@@ -1612,6 +1628,7 @@ static void apply_input(input_t *in) {
       in->result = apply_command(a);
       break;
     case IN_EVENT:
+      model.event_cycle = model.cycle;
       in->result = apply_event(a[0], a[1], a[2]);
       if (in->result < 0) bucket_event(a[0], a[2]);
       break;
@@ -2666,6 +2683,10 @@ long long nmt_model_time_raw(long long edge) {
   return (long long)clock.time;
 }
 long long nmt_model_bound_late(void) { return (long long)board.bound_late; }
+long long nmt_model_meets(int kind) {
+  if (kind < 0 || kind >= NMT_MEET_KINDS) return -1;
+  return (long long)model.meets[kind];
+}
 long long nmt_model_paced_grants(void) {
   bucket_pace_stats_t stats;
   long long           total = 0;

@@ -236,6 +236,16 @@ const char *nmt_model_message(void);
  * outside the tolerance or cannot be decided.
  */
 int nmt_model_rate_mark(int tenant);
+
+/* Decisions that met other inputs in their own cycle, counted since the last
+ * reset. NMT_MEET_ALL: an event, a refill outcome and a release were applied
+ * in the decision's cycle. NMT_MEET_OUTCOME: the decision chose a tenant that
+ * a refill outcome listed in that cycle, one or two cycles after the class's
+ * previous decision. */
+#define NMT_MEET_ALL     0
+#define NMT_MEET_OUTCOME 1
+#define NMT_MEET_KINDS   2
+long long nmt_model_meets(int kind);
 int nmt_model_rate_check(int tenant, int tolerance_ppm);
 long long nmt_model_bound_checked(void);
 long long nmt_model_time_raw(long long edge);

@@ -8,6 +8,7 @@ class nmt_tb_pause_driver;
   nmt_tb_scoreboard     scoreboard;
 
   int unsigned          toggle_per_mille = 0;
+  logic [CLASSES-1:0]   class_mask = '1;
   int unsigned          edges = 0;
 
   function new(virtual nmt_tb_sys_if sys, nmt_tb_rng rng, nmt_tb_scoreboard scoreboard);
@@ -40,7 +41,7 @@ class nmt_tb_pause_driver;
       @(sys.cb);
       if (toggle_per_mille != 0 && rng.below(1000) < toggle_per_mille) begin
         class_id_t cls = class_id_t'(rng.below(CLASSES));
-        set(cls, !sys.xoff[cls]);
+        if (class_mask[cls]) set(cls, !sys.xoff[cls]);
       end
     end
   endtask

@@ -24,6 +24,8 @@ class nmt_tb_qm_model;
 
   // Frame queues and what the scheduler has been told
   int unsigned          frames[int unsigned][$];
+  int unsigned          withdrawn[int unsigned][$];
+  bit                   reply_held[int unsigned];
   bit                   announced[int unsigned];
   bit                   in_service[int unsigned];
   bit                   backlog_queued[int unsigned];
@@ -89,6 +91,18 @@ class nmt_tb_qm_model;
     injected.push_back(rec);
   endfunction
 
+  // A flow that a command made free keeps no backlog here. Its frames are
+  // set aside, because a grant decided before the command's effect cycle can
+  // still arrive for the head frame.
+  function void withdraw(int unsigned flow);
+    int unsigned none[$];
+    if (frames.exists(flow)) begin
+      foreach (frames[flow][k]) withdrawn[flow].push_back(frames[flow][k]);
+      frames[flow] = none;
+    end
+    announced[flow] = 1'b0;
+  endfunction
+
   // No frame, no event owed and not in service: the block holds it idle
   function bit is_idle(int unsigned flow);
     if (frames.exists(flow) && frames[flow].size() != 0) return 1'b0;
@@ -135,12 +149,21 @@ class nmt_tb_qm_model;
     string tag;
     tag = $sformatf("grant of flow %0d at cycle %0d", grant.flow, grant.cycle);
     grants_seen++;
-    if (!frames.exists(grant.flow) || frames[grant.flow].size() == 0) begin
-      nmt_tb_log::error({tag, ": flow has no frame queued"});
-      return;
-    end
     if (in_service.exists(grant.flow) && in_service[grant.flow]) begin
       nmt_tb_log::error({tag, ": flow granted again before its post-grant event"});
+      return;
+    end
+    if ((!frames.exists(grant.flow) || frames[grant.flow].size() == 0) &&
+        withdrawn.exists(grant.flow) && withdrawn[grant.flow].size() != 0) begin
+      nmt_tb_log::check_eq(64'(grant.len), 64'(withdrawn[grant.flow][0]), {
+                           tag, ": length of a withdrawn frame"});
+      withdrawn[grant.flow].delete();
+      in_service[grant.flow] = 1'b1;
+      owe_reply(grant);
+      return;
+    end
+    if (!frames.exists(grant.flow) || frames[grant.flow].size() == 0) begin
+      nmt_tb_log::error({tag, ": flow has no frame queued"});
       return;
     end
     nmt_tb_log::check(announced.exists(grant.flow) && announced[grant.flow],
@@ -149,8 +172,15 @@ class nmt_tb_qm_model;
 
     void'(frames[grant.flow].pop_front());
     in_service[grant.flow] = 1'b1;
-    replies.push_back('{flow: grant.flow,
-                        due: grant.cycle + longint'(rng.range(reply_delay_min, reply_delay_max)) - 1});
+    owe_reply(grant);
+  endfunction
+
+  // A held reply waits until the test sets its due edge
+  local function void owe_reply(grant_rec_t grant);
+    longint unsigned due;
+    due = grant.cycle + longint'(rng.range(reply_delay_min, reply_delay_max)) - 1;
+    if (reply_held.exists(grant.flow) && reply_held[grant.flow]) due = '1;
+    replies.push_back('{flow: grant.flow, due: due});
   endfunction
 
   // --------------------------------------------------------------------------
@@ -238,6 +268,7 @@ class nmt_tb_qm_model;
     announced_ids.delete();
     in_service.delete();
     backlog_queued.delete();
+    withdrawn.delete();
     announce_all();
   endfunction
 

@@ -67,6 +67,7 @@ import "DPI-C" function longint nmt_model_bound_late();
 import "DPI-C" function longint nmt_model_paced_grants();
 import "DPI-C" function longint nmt_model_tenant_bytes(input int tenant);
 import "DPI-C" function longint nmt_model_time_raw(input longint edge_count);
+import "DPI-C" function longint nmt_model_meets(input int kind);
 
 // Fluid-share checker entry points, for tests that run their own instance.
 // The model already feeds every grant to a checker of its own.
@@ -229,6 +230,13 @@ class nmt_tb_scoreboard;
 
   function longint bound_late();
     return nmt_model_bound_late();
+  endfunction
+
+  // Decisions that met an event, a refill outcome and a release in their
+  // own cycle (kind 0), or that took a tenant listed by a refill outcome in
+  // that cycle one or two cycles after the class's previous decision (kind 1)
+  function longint meets(int kind);
+    return nmt_model_meets(kind);
   endfunction
 
   function longint paced_grants();

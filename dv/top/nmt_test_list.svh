@@ -11,6 +11,7 @@
 `include "nmt_test_list_resets.svh"
 `include "nmt_test_list_pacing.svh"
 `include "nmt_test_list_commands.svh"
+`include "nmt_test_list_pipeline.svh"
 
 function automatic nmt_test_base nmt_test_create(string name, nmt_tb_env env);
   nmt_test_regs       regs;
@@ -49,6 +50,7 @@ function automatic nmt_test_base nmt_test_create(string name, nmt_tb_env env);
       scenario = nmt_test_create_scenario(name, env);
       if (scenario == null) scenario = nmt_test_create_reset(name, env);
       if (scenario == null) scenario = nmt_test_create_pacing(name, env);
+      if (scenario == null) scenario = nmt_test_create_pipeline(name, env);
       return (scenario != null) ? scenario : nmt_test_create_commands(name, env);
     end
   endcase
