@@ -80,17 +80,27 @@ KNOWN_FAIL := test-top-visibility test-top-reset-traffic-paced test-top-equal-ra
               test-top-cmd-states \
               test-top-withdraw test-top-move test-top-flush \
               test-top-pace-alone test-top-pace-idle test-top-shape-range test-top-shape-long \
-              test-top-release-wrap test-top-pace-random rate-top-paced
+              test-top-release-wrap test-top-pace-random rate-top-paced \
+              test-top-stress-cmd test-top-inflight-cmd test-top-defer-paced \
+              test-top-refill-exact test-top-meet-cycle
 
-test: tools $(filter-out $(KNOWN_FAIL),$(TESTS))
-	@for known in $(filter $(KNOWN_FAIL),$(TESTS)); do \
-	  grep -q "$$known" doc/known_issues.rst || { echo "$$known is not in doc/known_issues.rst"; exit 1; }; \
-	  if $(MAKE) --no-print-directory $$known; then \
-	    echo "$$known passes but is listed in KNOWN_FAIL"; exit 1; \
-	  else \
-	    echo "KNOWN ISSUE: $$known fails, as listed in doc/known_issues.rst"; \
-	  fi; \
-	done
+# The listed tests run side by side once the others are through, so that
+# every testbench they need is already built.
+PASSING_TESTS := $(filter-out $(KNOWN_FAIL),$(TESTS))
+KNOWN_RUNS    := $(addprefix known-,$(filter $(KNOWN_FAIL),$(TESTS)))
+.PHONY: $(KNOWN_RUNS)
+
+test: tools $(PASSING_TESTS) $(KNOWN_RUNS)
+
+$(KNOWN_RUNS): known-%: | tools $(PASSING_TESTS)
+	@grep -q "$*" doc/known_issues.rst || { echo "$* is not in doc/known_issues.rst"; exit 1; }
+	@mkdir -p $(BUILD)/known
+	@if $(MAKE) --no-print-directory $* > $(BUILD)/known/$*.log 2>&1; then \
+	  echo "$* passes but is listed in KNOWN_FAIL"; exit 1; \
+	else \
+	  grep -m 3 'ERROR\|FAIL' $(BUILD)/known/$*.log || tail -3 $(BUILD)/known/$*.log; \
+	  echo "KNOWN ISSUE: $* fails, as listed in doc/known_issues.rst, log in $(BUILD)/known/$*.log"; \
+	fi
 
 .PHONY: FORCE
 FORCE:

@@ -53,6 +53,16 @@ runs in make test and is reported there without failing the run.
        and the other parts (add flow against an event at -1, 0 and 1, an event
        during a refill, an event at a refill outcome, the post-grant event of a
        deferred tenant) pass. Every grant matches the model.
+   * - test-top-defer-paced
+     - Fails on the release bound only, like the other pacing tests. A flow
+       paced at 10 Gb/s is decided 30 to 70 cycles past the bound while the
+       other tenant of its class is deferred. Its grants match the model.
+   * - test-top-refill-exact, test-top-meet-cycle
+     - Fail because their case is never reached. With decisions about 100
+       cycles apart, no decision takes a tenant in the exact cycle that its
+       refill outcome lists it one slot after the class's previous decision,
+       and none meets an event, a refill outcome and a release in its own
+       cycle. They need overlapping decisions. Every grant matches the model.
    * - Post-grant event before the grant is pushed
      - The event table of nmt_evt marks a flow in service when the sequencer
        pushes its grant, about 24 cycles after the decision. A post-grant
@@ -95,6 +105,10 @@ runs in make test and is reported there without failing the run.
        R16, R19, R27) are therefore not exercised, and test-top-equal-ranks-cmd
        fails on its reweight and move while its built part,
        test-top-equal-ranks, passes.
+   * - test-top-inflight-cmd, test-top-stress-cmd
+     - Fail at their first move, reweight or re-rate, which completes with
+       CMD_ERR_OPCODE where the specification gives CMD_OK (commands not
+       built).
    * - test-top-cmd-states, test-top-withdraw, test-top-move, test-top-flush
      - Fail at their first remove, move or flush, which completes with
        CMD_ERR_OPCODE where the specification gives CMD_OK (commands not
