@@ -304,7 +304,9 @@ that test.
        flow could win again is deferred to that flow's post-grant event and
        is absent from its class meanwhile (specification section 6.5).
      - test-top-deferral, test-top-dominant-2of3 and test-top-dominant-10of11
-       pass. rate-top-dominant runs and misses the rate (known issues).
+       pass. rate-top-dominant runs and misses the rate, and
+       test-top-defer-paced fails on the release bound only, test-top-refill-exact
+       because decisions do not yet overlap (known issues).
    * - R26
      - 64 equal tenants are in class 0. At each round boundary the lagged
        class key is below every start tag, so D_V decisions a round take the
@@ -325,8 +327,9 @@ that test.
        and no clamp is kept. The granted flow of a deferred tenant is in
        service for every command, and the deferral ends at its post-grant
        event in every case (specification sections 5.4 and 6.5).
-     - test-top-deferral passes. The command cases wait for the remove, move
-       and flush commands (known issues).
+     - test-top-deferral passes. The command cases (test-top-inflight-cmd,
+       test-top-withdraw, test-top-flush) wait for the remove, move and flush
+       commands (known issues).
    * - R28
      - Eight tenants share class 0 and one holds 90% of its weight. The
        refill delay lets it take at most one grant every N_REF cycles, fewer

@@ -359,6 +359,26 @@ test-top-release-wrap      Paced flows and a shaped tenant while the time base
 test-top-cmd-pacing        Flows added at both ends of the pacing range,
                            refused pacing changes, traffic on an unpaced flow
                            of the tenant
+test-top-inflight-cmd      Move and reweight of a granted flow whose post-grant
+                           event is held back, with its tenant refilling and
+                           deferred. The effect cycle falls well before the
+                           event's visibility, one cycle before it, in the same
+                           cycle and one cycle after it (fails unless every
+                           case is reached)
+test-top-defer-paced       A tenant deferred 150 to 250 cycles at each grant
+                           beside a flow paced at 10 Gb/s in another tenant of
+                           the same class, with the release bound on every
+                           decision after a release (fails unless four paced
+                           grants fall inside a deferral)
+test-top-refill-exact      A heavy tenant among 24 tenants of one class, taken
+                           by a decision in the exact cycle its refill outcome
+                           lists it, one or two cycles after the class's
+                           previous decision (fails unless the model counts
+                           eight)
+test-top-meet-cycle        The same class with six paced flows, so that an
+                           event, a refill outcome and a release are applied in
+                           the cycle of a decision (fails unless the model
+                           counts eight)
 ========================== ====================================================
 
 4.2 Random tests
@@ -382,6 +402,14 @@ test-top-full-random   One seed at the full build
 test-top-pace-random   Two seeds with 30% paced flows and 25% shaped tenants,
                        grant back-pressure, late and split completions and
                        pause edges
+test-top-stress        Two seeds. 40 tenants in two classes, 34 of them in the
+                       busy class, mixed weights, arrivals in 60% of cycles,
+                       repeated unflagged events, post-grant events from the
+                       next cycle with spells of late answers, grant
+                       back-pressure, pause toggled on the busy class,
+                       configure, add and refused commands
+test-top-stress-cmd    One seed. The same with remove, move, reweight, re-rate
+                       and flush under traffic
 ====================== ========================================================
 
 5. Design-review cases
@@ -449,7 +477,7 @@ following table.
        on one parent
      - test-olist-split
    * - Flow moved or reweighted while its grant is in flight
-     - test-top-move, test-top-crossing
+     - test-top-move, test-top-inflight-cmd, test-top-crossing
    * - Reset under traffic with flows in every state
      - test-top-reset-traffic
 
