@@ -13,6 +13,10 @@ FORMAL_SIM_FILES := $(FORMAL_DIR)/nmt_olist_fv_model.sv $(FORMAL_DIR)/nmt_olist_
 
 .PHONY: formal formal-pool formal-olist formal-olist-dec formal-sim formal-sim-push-early
 
+# The proofs take about half an hour and run outside make test, while their
+# SVA run on a random stream is part of it.
+TESTS += formal-sim
+
 formal: formal-pool formal-olist-dec formal-olist
 
 # ----------------------------------------------------------------------------
