@@ -53,6 +53,8 @@ module nmt_evt_classify_tb;
       .command_valid(command_valid),
       .command_op   (command_op),
       .command_flow (command_flow),
+      .free_valid   (1'b0),
+      .free_flow    ('0),
       .grant_valid  (grant_valid),
       .grant_flow   (grant_flow),
       .now          (now),

@@ -136,6 +136,7 @@ module nmt_ctl
         traits.flow_free  = 1'b1;
       end
       CMD_REMOVE_FLOW: begin
+        traits.built      = 1'b1;
         traits.flow       = 1'b1;
         traits.flow_added = 1'b1;
       end
@@ -147,32 +148,43 @@ module nmt_ctl
         traits.flow_added = 1'b1;
       end
       CMD_SET_FLOW_WEIGHT: begin
+        traits.built      = 1'b1;
         traits.flow       = 1'b1;
         traits.weight     = 1'b1;
         traits.flow_added = 1'b1;
       end
       CMD_SET_FLOW_RATE: begin
+        traits.built      = 1'b1;
         traits.flow       = 1'b1;
         traits.pace_rate  = 1'b1;
         traits.flow_added = 1'b1;
       end
       CMD_SET_TENANT_WEIGHT: begin
+        traits.built      = 1'b1;
         traits.tenant     = 1'b1;
         traits.configured = 1'b1;
         traits.weight     = 1'b1;
       end
       CMD_SET_TENANT_RATE: begin
+        traits.built       = 1'b1;
         traits.tenant      = 1'b1;
         traits.configured  = 1'b1;
         traits.tenant_rate = 1'b1;
       end
       CMD_FLUSH_TENANT: begin
+        traits.built      = 1'b1;
         traits.tenant     = 1'b1;
         traits.configured = 1'b1;
       end
       default: traits.defined = 1'b0;
     endcase
     return traits;
+  endfunction
+
+  // Commands that act on an added flow under its own tenant
+  function automatic logic names_flow(input cmd_op_e opcode);
+    return (opcode == CMD_REMOVE_FLOW) || (opcode == CMD_SET_FLOW_WEIGHT) ||
+        (opcode == CMD_SET_FLOW_RATE);
   endfunction
 
   function automatic logic rate_in_range(input logic [31:0] value);
@@ -216,6 +228,8 @@ module nmt_ctl
   logic                 restart;
   logic                 attempt;
   logic                 complete;
+  logic                 flush_wait_q;
+  logic     [     31:0] flush_time_q;
   cmd_op_e              opcode;
   logic     [     31:0] args          [CMD_ARGS];
 
@@ -329,7 +343,7 @@ module nmt_ctl
     end
   end
 
-  assign stale   = (age == AGE_W'(AGE_HELD)) && sigma_moved[N_VIS-1];
+  assign stale   = (age == AGE_W'(AGE_HELD)) && sigma_moved[N_VIS-1] && !flush_wait_q;
   assign restart = stale;
 
   // --------------------------------------------------------------------------
@@ -349,22 +363,37 @@ module nmt_ctl
   tenant_shadow_t                     tenant_write_data;
   logic                               effect_flow;
   logic                               effect_tenant;
+  logic                               note_take;
+  flow_shadow_t                       note_entry;
+  flow_shadow_t                       flow_state;
   flow_shadow_t                       flow_new;
   tenant_shadow_t                     tenant_new;
 
   assign flow_read = (age == AGE_W'(AGE_READ_FLOW));
   assign flow_read_addr = FLOW_ADDR_W'(ids.flow);
   assign tenant_read = (age == AGE_W'(AGE_READ_TENANT));
-  assign tenant_read_addr = (opcode == CMD_SET_FLOW_WEIGHT) ?
-      TENANT_ADDR_W'(flow_read_data.tenant) : TENANT_ADDR_W'(ids.tenant);
+  assign tenant_read_addr = names_flow(
+      opcode
+  ) ? TENANT_ADDR_W'(flow_read_data.tenant) : TENANT_ADDR_W'(ids.tenant);
 
   // The walk owns the write ports until it ends, and no command starts
   // before then.
-  assign flow_write = !walk_done || effect_flow;
-  assign flow_write_addr = walk_done ? FLOW_ADDR_W'(ids.flow) : walk_index;
-  assign flow_write_data = walk_done ? flow_new : '0;
+  assign flow_write = !walk_done || effect_flow || note_take;
+  always_comb begin
+    flow_write_addr = walk_index;
+    flow_write_data = '0;
+    if (effect_flow) begin
+      flow_write_addr = FLOW_ADDR_W'(ids.flow);
+      flow_write_data = flow_new;
+    end else if (note_take) begin
+      flow_write_addr = FLOW_ADDR_W'(ctl.note_flow);
+      flow_write_data = note_entry;
+    end
+  end
   assign tenant_write = walk_tenant || effect_tenant;
-  assign tenant_write_addr = walk_done ? TENANT_ADDR_W'(ids.tenant) : TENANT_ADDR_W'(walk_index);
+  assign tenant_write_addr = !walk_done ? TENANT_ADDR_W'(walk_index) : names_flow(
+      opcode
+  ) ? TENANT_ADDR_W'(flow_state.tenant) : TENANT_ADDR_W'(ids.tenant);
   assign tenant_write_data = walk_done ? tenant_new : '0;
 
   nmt_ram_1r1w #(
@@ -393,15 +422,51 @@ module nmt_ctl
       .wr_data(tenant_write_data)
   );
 
-  flow_shadow_t   flow_state;
+  flow_shadow_t   flow_stored;
   tenant_shadow_t tenant_state;
 
   always_ff @(posedge clk) begin
     if (age == AGE_W'(AGE_READ_TENANT)) begin
-      flow_state <= flow_read_data;
+      flow_stored <= flow_read_data;
     end
     if (age == AGE_W'(AGE_TENANT_DATA)) begin
       tenant_state <= tenant_read_data;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Notes from the scheduler
+  // --------------------------------------------------------------------------
+  // The scheduler reports each flow that a removal has made free, and each
+  // flow that a flush has left with its removal pending. A note for the
+  // flow of the command in hand overrides the record read for it, because
+  // the read may have missed it.
+  logic note_hit_q;
+  logic note_free_q;
+
+  assign ctl.note_ready = walk_done && !effect_flow && !ctl.apply_valid;
+  assign note_take      = ctl.note_valid && ctl.note_ready;
+
+  always_comb begin
+    note_entry                 = '0;
+    note_entry.added           = !ctl.note_free;
+    note_entry.removal_pending = !ctl.note_free;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || take) begin
+      note_hit_q <= 1'b0;
+    end else if (note_take && (age != '0) && (ctl.note_flow == ids.flow)) begin
+      note_hit_q  <= 1'b1;
+      note_free_q <= ctl.note_free;
+    end
+  end
+
+  always_comb begin
+    flow_state = flow_stored;
+    if (note_hit_q) begin
+      flow_state.added           = !note_free_q;
+      flow_state.removal_pending = !note_free_q;
     end
   end
 
@@ -458,7 +523,7 @@ module nmt_ctl
   always_ff @(posedge clk) begin
     if (age == AGE_W'(AGE_BASES)) begin
       unique case (opcode)
-        CMD_SET_FLOW_WEIGHT: begin
+        CMD_SET_FLOW_WEIGHT, CMD_REMOVE_FLOW: begin
           tenant_base <= tenant_state.flow_sum - WEIGHT_SUM_W'(flow_state.weight);
         end
         CMD_MOVE_FLOW: begin
@@ -647,15 +712,34 @@ module nmt_ctl
   cmd_status_e status_final;
 
   assign status_final = fast ? (traits.defined ? CMD_OK : CMD_ERR_OPCODE) : status_q;
-  assign applies = (status_final == CMD_OK) &&
-      ((opcode == CMD_CFG_TENANT) || (opcode == CMD_ADD_FLOW));
-  assign attempt = effect_cycle && !stale;
-  assign complete = attempt && !(applies && ctl.apply_hold);
+  assign applies      = (status_final == CMD_OK) && traits.built && (opcode != CMD_NOP);
+  assign attempt      = effect_cycle && !stale;
 
-  assign ctl.apply_valid = attempt && applies;
+  // A flush takes effect at E and posts its result, with the time of E, once
+  // the scheduler has walked the tenant's flows.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flush_wait_q <= 1'b0;
+    end else if (ctl.apply_valid && !ctl.apply_hold && (opcode == CMD_FLUSH_TENANT)) begin
+      flush_wait_q <= 1'b1;
+      flush_time_q <= csr.time_now[TIME_FRAC_W+:32];
+    end else if (flush_wait_q && !ctl.flush_busy) begin
+      flush_wait_q <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    if (applies && (opcode == CMD_FLUSH_TENANT)) begin
+      complete = flush_wait_q && !ctl.flush_busy;
+    end else begin
+      complete = attempt && !(applies && ctl.apply_hold);
+    end
+  end
+
+  assign ctl.apply_valid = attempt && applies && !flush_wait_q;
   assign ctl.apply_op = opcode;
   assign ctl.apply_flow = ids.flow;
-  assign ctl.apply_tenant = ids.tenant;
+  assign ctl.apply_tenant = names_flow(opcode) ? flow_state.tenant : ids.tenant;
   assign ctl.apply_class = ids.cls[CLASS_ID_W-1:0];
   assign ctl.apply_inv_weight = args[ARG_INV_WEIGHT];
   assign ctl.apply_sigma = args[ARG_SIGMA];
@@ -665,26 +749,51 @@ module nmt_ctl
   assign ctl.apply_pace_inv_rate = inv_rate;
 
   // Shadow updates
-  assign effect_flow = complete && applies && (opcode == CMD_ADD_FLOW);
-  assign effect_tenant = complete && applies;
-  assign effect_class = complete && applies && (opcode == CMD_CFG_TENANT);
+  // A removed flow is held as pending until the scheduler reports it free,
+  // because only the scheduler knows whether it was in service or waiting.
+  assign effect_flow = complete && applies &&
+      ((opcode == CMD_ADD_FLOW) || (opcode == CMD_REMOVE_FLOW) || (opcode == CMD_SET_FLOW_WEIGHT));
+  assign effect_tenant = complete && applies && (opcode != CMD_SET_FLOW_RATE) &&
+      (opcode != CMD_SET_TENANT_RATE);
+  assign effect_class = complete && applies &&
+      ((opcode == CMD_CFG_TENANT) || (opcode == CMD_SET_TENANT_WEIGHT));
 
   always_comb begin
-    flow_new        = '0;
-    flow_new.added  = 1'b1;
-    flow_new.tenant = ids.tenant;
-    flow_new.weight = recip_weight;
+    flow_new = flow_state;
+    unique case (opcode)
+      CMD_ADD_FLOW: begin
+        flow_new        = '0;
+        flow_new.added  = 1'b1;
+        flow_new.tenant = ids.tenant;
+        flow_new.weight = recip_weight;
+      end
+      CMD_REMOVE_FLOW: flow_new.removal_pending = 1'b1;
+      default:         flow_new.weight = recip_weight;
+    endcase
 
-    tenant_new      = tenant_state;
-    if (opcode == CMD_CFG_TENANT) begin
-      tenant_new.configured = 1'b1;
-      tenant_new.cls        = ids.cls[CLASS_ID_W-1:0];
-      tenant_new.weight     = recip_weight;
-      tenant_new.sigma      = args[ARG_SIGMA];
-    end else begin
-      tenant_new.flow_count = tenant_state.flow_count + FLOW_COUNT_W'(1);
-      tenant_new.flow_sum   = tenant_sum_after;
-    end
+    tenant_new = tenant_state;
+    unique case (opcode)
+      CMD_CFG_TENANT: begin
+        tenant_new.configured = 1'b1;
+        tenant_new.cls        = ids.cls[CLASS_ID_W-1:0];
+        tenant_new.weight     = recip_weight;
+        tenant_new.sigma      = args[ARG_SIGMA];
+      end
+      CMD_ADD_FLOW: begin
+        tenant_new.flow_count = tenant_state.flow_count + FLOW_COUNT_W'(1);
+        tenant_new.flow_sum   = tenant_sum_after;
+      end
+      CMD_REMOVE_FLOW: begin
+        tenant_new.flow_count = tenant_state.flow_count - FLOW_COUNT_W'(1);
+        tenant_new.flow_sum   = tenant_sum_after;
+      end
+      CMD_SET_TENANT_WEIGHT: tenant_new.weight = recip_weight;
+      CMD_FLUSH_TENANT: begin
+        tenant_new.flow_count = '0;
+        tenant_new.flow_sum   = '0;
+      end
+      default:               tenant_new.flow_sum = tenant_sum_after;
+    endcase
   end
 
   // A tenant that changes class leaves its weight behind in the old class.
@@ -694,7 +803,7 @@ module nmt_ctl
         class_sum[c] <= '0;
       end
     end else if (effect_class) begin
-      if (tenant_state.configured && !same_class) begin
+      if ((opcode == CMD_CFG_TENANT) && tenant_state.configured && !same_class) begin
         class_sum[tenant_state.cls] <= old_class_sum;
       end
       class_sum[class_checked] <= class_sum_after;
@@ -712,7 +821,7 @@ module nmt_ctl
   assign refused             = complete && (status_final != CMD_OK);
   assign csr.result_valid    = complete;
   assign csr.result          = result;
-  assign csr.result_time     = csr.time_now[TIME_FRAC_W+:32];
+  assign csr.result_time     = flush_wait_q ? flush_time_q : csr.time_now[TIME_FRAC_W+:32];
   assign csr.command_refused = refused;
 
   always_comb begin

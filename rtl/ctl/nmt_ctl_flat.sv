@@ -41,6 +41,11 @@ module nmt_ctl_flat
     output inv_rate_t                 apply_inv_rate,
     output logic        [BURST_W-1:0] apply_burst,
     output inv_rate_t                 apply_pace_inv_rate,
+    input  logic                      note_valid,
+    output logic                      note_ready,
+    input  flow_id_t                  note_flow,
+    input  logic                      note_free,
+    input  logic                      flush_busy,
     input  logic                      sched_init_done,
 
     // Root and late class listings
@@ -93,6 +98,11 @@ module nmt_ctl_flat
   assign apply_inv_rate          = ctl_bus.apply_inv_rate;
   assign apply_burst             = ctl_bus.apply_burst;
   assign apply_pace_inv_rate     = ctl_bus.apply_pace_inv_rate;
+  assign ctl_bus.note_valid      = note_valid;
+  assign note_ready              = ctl_bus.note_ready;
+  assign ctl_bus.note_flow       = note_flow;
+  assign ctl_bus.note_free       = note_free;
+  assign ctl_bus.flush_busy      = flush_busy;
   assign ctl_bus.sched_init_done = sched_init_done;
   assign ctl_bus.listing_valid   = listing_valid;
   assign ctl_bus.listing_class   = listing_class;

@@ -18,6 +18,15 @@ interface nmt_ctl_if;
   logic        [BURST_W-1:0] apply_burst;
   inv_rate_t                 apply_pace_inv_rate;
 
+  // Flow made free, or left with its removal pending, after the effect
+  logic                      note_valid;
+  logic                      note_ready;
+  flow_id_t                  note_flow;
+  logic                      note_free;
+
+  // Flush walk in progress, and its end
+  logic                      flush_busy;
+
   // Class listed by the sequencer after its logical listing cycle, with the
   // cycles since that one
   logic                      listing_valid;
@@ -40,6 +49,11 @@ interface nmt_ctl_if;
       output apply_inv_rate,
       output apply_burst,
       output apply_pace_inv_rate,
+      input note_valid,
+      output note_ready,
+      input note_flow,
+      input note_free,
+      input flush_busy,
       input listing_valid,
       input listing_class,
       input listing_lag,
@@ -59,6 +73,11 @@ interface nmt_ctl_if;
       input apply_inv_rate,
       input apply_burst,
       input apply_pace_inv_rate,
+      output note_valid,
+      input note_ready,
+      output note_flow,
+      output note_free,
+      output flush_busy,
       output listing_valid,
       output listing_class,
       output listing_lag,
@@ -78,6 +97,11 @@ interface nmt_ctl_if;
       input apply_inv_rate,
       input apply_burst,
       input apply_pace_inv_rate,
+      input note_valid,
+      input note_ready,
+      input note_flow,
+      input note_free,
+      input flush_busy,
       input listing_valid,
       input listing_class,
       input listing_lag,

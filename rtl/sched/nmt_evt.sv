@@ -80,6 +80,8 @@ module nmt_evt
       .command_valid(ctl.apply_valid && !ctl.apply_hold),
       .command_op   (ctl.apply_op),
       .command_flow (ctl.apply_flow),
+      .free_valid   (ctl.note_valid && ctl.note_ready && ctl.note_free),
+      .free_flow    (ctl.note_flow),
       .grant_valid  (sched.grant_push),
       .grant_flow   (sched.grant.flow),
       .now          (sched.now),

@@ -20,6 +20,7 @@ module nmt_evt_bits
     // Update, written one cycle later
     input logic     update_valid,
     input flow_id_t update_flow,
+    input logic     update_value,
 
     // Row read, data in the next cycle
     input  logic                  rd_en,
@@ -45,6 +46,7 @@ module nmt_evt_bits
   // in the read cycle is missed by the read and taken from the last write.
   logic     update_last_q;
   flow_id_t update_flow_q;
+  logic     update_value_q;
   logic     write_last_q;
   row_t     write_row_q;
   word_t    write_word_q;
@@ -76,14 +78,15 @@ module nmt_evt_bits
     if (TOGGLE) begin
       new_word[update_column] = !base_word[update_column];
     end else begin
-      new_word[update_column] = 1'b1;
+      new_word[update_column] = update_value_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    update_flow_q <= update_flow;
-    write_row_q   <= update_row;
-    write_word_q  <= new_word;
+    update_flow_q  <= update_flow;
+    update_value_q <= update_value;
+    write_row_q    <= update_row;
+    write_word_q   <= new_word;
   end
 
   assign write_en   = walking || update_last_q;

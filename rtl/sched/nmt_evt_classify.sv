@@ -19,6 +19,8 @@ module nmt_evt_classify
     input logic     command_valid,
     input cmd_op_e  command_op,
     input flow_id_t command_flow,
+    input logic     free_valid,
+    input flow_id_t free_flow,
     input logic     grant_valid,
     input flow_id_t grant_flow,
 
@@ -42,8 +44,13 @@ module nmt_evt_classify
   localparam slot_t LAST_SLOT = slot_t'(N_VIS - 1);
   localparam slot_t WRAP_SLOT = slot_t'(N_VIS - READ_AHEAD);
 
-  // Backlog, and the parity of post-grant events that ended a service
+  // Backlog, the parity of post-grant events that ended a service, and the
+  // parity of adds when the backlog was written. A backlog written before
+  // the flow's last add is stale, so a flow freed while backlogged starts
+  // idle when it is added again.
   typedef struct packed {
+    logic spare;
+    logic added;
     logic backlog;
     logic served;
   } backlog_t;
@@ -74,6 +81,7 @@ module nmt_evt_classify
 
   typedef struct packed {
     logic           valid;
+    logic           value;
     flow_id_t flow;
   } update_t;
 
@@ -99,8 +107,15 @@ module nmt_evt_classify
     return word[column*BACKLOG_W+:BACKLOG_W];
   endfunction
 
+  // The callers read the value bit of a command update themselves.
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic hit(input update_t update, input flow_id_t flow);
-    return update.valid && update.flow == flow;
+    return update.valid && (update.flow == flow);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic grant_hit(input update_t update, input flow_id_t flow);
+    return update.valid && update.value && (update.flow == flow);
   endfunction
 
   function automatic logic len_ok(input len_t len);
@@ -186,27 +201,44 @@ module nmt_evt_classify
   update_t    command_now;
   update_t    command_last_q;
   update_t    command_older_q;
+  update_t    add_now;
+  update_t    add_last_q;
+  update_t    add_older_q;
   update_t    grant_now;
   update_t    grant_last_q;
   update_t    grant_older_q;
   row_write_t event_now;
   row_write_t event_last_q;
 
-  assign command_now.valid = command_valid && (command_op == CMD_ADD_FLOW);
-  assign command_now.flow  = command_flow;
-  assign grant_now.valid   = grant_valid;
-  assign grant_now.flow    = grant_flow;
+  // An add and a flow made free never meet in one cycle, because the
+  // command unit holds its notes in every effect cycle.
+  // A remove clears the added bit at its effect, and a flow in service
+  // stays known by its service until its post-grant event.
+  assign command_now.valid = (command_valid &&
+      ((command_op == CMD_ADD_FLOW) || (command_op == CMD_REMOVE_FLOW))) || free_valid;
+  assign command_now.value = !free_valid && (command_op == CMD_ADD_FLOW);
+  assign command_now.flow = free_valid ? free_flow : command_flow;
+  assign add_now.valid = command_valid && (command_op == CMD_ADD_FLOW) && !free_valid;
+  assign add_now.value = 1'b1;
+  assign add_now.flow = command_flow;
+  assign grant_now.valid = grant_valid;
+  assign grant_now.value = 1'b1;
+  assign grant_now.flow = grant_flow;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       command_last_q.valid  <= 1'b0;
       command_older_q.valid <= 1'b0;
+      add_last_q.valid      <= 1'b0;
+      add_older_q.valid     <= 1'b0;
       grant_last_q.valid    <= 1'b0;
       grant_older_q.valid   <= 1'b0;
       event_last_q.valid    <= 1'b0;
     end else begin
       command_last_q.valid  <= command_now.valid;
       command_older_q.valid <= command_last_q.valid;
+      add_last_q.valid      <= add_now.valid;
+      add_older_q.valid     <= add_last_q.valid;
       grant_last_q.valid    <= grant_now.valid;
       grant_older_q.valid   <= grant_last_q.valid;
       event_last_q.valid    <= event_now.valid;
@@ -214,12 +246,20 @@ module nmt_evt_classify
   end
 
   always_ff @(posedge clk) begin
-    command_last_q.flow  <= command_now.flow;
-    command_older_q.flow <= command_last_q.flow;
-    grant_last_q.flow    <= grant_now.flow;
-    grant_older_q.flow   <= grant_last_q.flow;
-    event_last_q.row     <= event_now.row;
-    event_last_q.word    <= event_now.word;
+    command_last_q.flow   <= command_now.flow;
+    command_older_q.flow  <= command_last_q.flow;
+    command_last_q.value  <= command_now.value;
+    command_older_q.value <= command_last_q.value;
+    add_last_q.flow       <= add_now.flow;
+    add_older_q.flow      <= add_last_q.flow;
+    add_last_q.value      <= add_now.value;
+    add_older_q.value     <= add_last_q.value;
+    grant_last_q.flow     <= grant_now.flow;
+    grant_older_q.flow    <= grant_last_q.flow;
+    grant_last_q.value    <= grant_now.value;
+    grant_older_q.value   <= grant_last_q.value;
+    event_last_q.row      <= event_now.row;
+    event_last_q.word     <= event_now.word;
   end
 
   // --------------------------------------------------------------------------
@@ -228,6 +268,7 @@ module nmt_evt_classify
   logic  table_rd_en;
   word_t added_rd_data;
   word_t granted_rd_data;
+  word_t adds_rd_data;
   word_t backlog_rd_data;
 
   assign table_rd_en = read_valid && read_in_range && walk_done;
@@ -243,6 +284,7 @@ module nmt_evt_classify
       .walk_row    (bit_row_t'(walk_row_q)),
       .update_valid(command_now.valid),
       .update_flow (command_now.flow),
+      .update_value(command_now.value),
       .rd_en       (table_rd_en),
       .rd_row      (bit_row(read_event.flow)),
       .rd_data     (added_rd_data)
@@ -259,9 +301,27 @@ module nmt_evt_classify
       .walk_row    (bit_row_t'(walk_row_q)),
       .update_valid(grant_now.valid),
       .update_flow (grant_now.flow),
+      .update_value(1'b1),
       .rd_en       (table_rd_en),
       .rd_row      (bit_row(read_event.flow)),
       .rd_data     (granted_rd_data)
+  );
+
+  nmt_evt_bits #(
+      .NUM_FLOWS(NUM_FLOWS),
+      .TOGGLE   (1'b1),
+      .ROW_W    (WORD_W)
+  ) u_adds (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .walking     (walking_q),
+      .walk_row    (bit_row_t'(walk_row_q)),
+      .update_valid(add_now.valid),
+      .update_flow (add_now.flow),
+      .update_value(1'b1),
+      .rd_en       (table_rd_en),
+      .rd_row      (bit_row(read_event.flow)),
+      .rd_data     (adds_rd_data)
   );
 
   // The event side writes back the row it read for its own event.
@@ -294,6 +354,7 @@ module nmt_evt_classify
   backlog_t fetch_state;
   /* verilator lint_on UNUSEDSIGNAL */
   logic     fetch_granted;
+  logic     fetch_adds;
   logic     fetch_coalesced;
 
   always_ff @(posedge clk) begin
@@ -312,17 +373,27 @@ module nmt_evt_classify
   assign fetch_flow = fetch_event_q.flow;
 
   always_comb begin
-    fetch_added = bit_of(added_rd_data, bit_column_t'(fetch_flow)) ||
-        hit(command_last_q, fetch_flow) || hit(command_older_q, fetch_flow);
+    fetch_added = bit_of(added_rd_data, bit_column_t'(fetch_flow));
+    if (hit(command_older_q, fetch_flow)) begin
+      fetch_added = command_older_q.value;
+    end
+    if (hit(command_last_q, fetch_flow)) begin
+      fetch_added = command_last_q.value;
+    end
 
     fetch_word = backlog_rd_data;
     if (event_last_q.valid && event_last_q.row == pair_row(fetch_flow)) begin
       fetch_word = event_last_q.word;
     end
+    fetch_adds = bit_of(adds_rd_data, bit_column_t'(fetch_flow)) ^
+        grant_hit(add_last_q, fetch_flow) ^ grant_hit(add_older_q, fetch_flow);
     fetch_state = pair_of(fetch_word, pair_column_t'(fetch_flow));
+    if (fetch_state.added != fetch_adds) begin
+      fetch_state.backlog = 1'b0;
+    end
 
     fetch_granted = bit_of(granted_rd_data, bit_column_t'(fetch_flow)) ^
-        hit(grant_last_q, fetch_flow) ^ hit(grant_older_q, fetch_flow);
+        grant_hit(grant_last_q, fetch_flow) ^ grant_hit(grant_older_q, fetch_flow);
   end
 
   // --------------------------------------------------------------------------
@@ -332,6 +403,8 @@ module nmt_evt_classify
   logic     check_in_range_q;
   event_t   check_event_q;
   logic     check_added_q;
+  logic     check_adds_q;
+  logic     check_adds;
   word_t    check_word_q;
   logic     check_granted_q;
   flow_id_t check_flow;
@@ -355,6 +428,7 @@ module nmt_evt_classify
     check_event_q    <= fetch_event_q;
     check_in_range_q <= fetch_in_range_q;
     check_added_q    <= fetch_added;
+    check_adds_q     <= fetch_adds;
     check_word_q     <= fetch_word;
     check_granted_q  <= fetch_granted;
   end
@@ -363,15 +437,26 @@ module nmt_evt_classify
 
   // Updates of the cycle before and of this cycle, commands and grants first
   always_comb begin
-    check_added = check_added_q || hit(command_last_q, check_flow) || hit(command_now, check_flow);
+    check_added = check_added_q;
+    if (hit(command_last_q, check_flow)) begin
+      check_added = command_last_q.value;
+    end
+    if (hit(command_now, check_flow)) begin
+      check_added = command_now.value;
+    end
 
-    check_word  = check_word_q;
+    check_word = check_word_q;
     if (event_last_q.valid && event_last_q.row == pair_row(check_flow)) begin
       check_word = event_last_q.word;
     end
-    check_state   = pair_of(check_word, pair_column_t'(check_flow));
+    check_adds  = check_adds_q ^ grant_hit(add_last_q, check_flow) ^ grant_hit(add_now, check_flow);
+    check_state = pair_of(check_word, pair_column_t'(check_flow));
+    if (check_state.added != check_adds) begin
+      check_state.backlog = 1'b0;
+    end
 
-    check_granted = check_granted_q ^ hit(grant_last_q, check_flow) ^ hit(grant_now, check_flow);
+    check_granted = check_granted_q ^ grant_hit(grant_last_q, check_flow) ^
+        grant_hit(grant_now, check_flow);
   end
 
   assign check_post_grant = check_event_q.flags[EVT_FLAG_POST_GRANT];
@@ -384,12 +469,13 @@ module nmt_evt_classify
   logic        [ERR_W-1:0] error_d;
 
   always_comb begin
-    error_d  = '0;
-    job_push = 1'b0;
-    kind     = EVENT_NEW;
-    state_d  = check_state;
+    error_d       = '0;
+    job_push      = 1'b0;
+    kind          = EVENT_NEW;
+    state_d       = check_state;
+    state_d.added = check_adds;
     if (check_valid_q) begin
-      if (!check_in_range_q || !check_added) begin
+      if (!check_in_range_q || (!check_added && !check_serving)) begin
         error_d[ERR_EVT_FLOW] = 1'b1;
       end else if (check_empty && !check_post_grant) begin
         error_d[ERR_EVT_UNEXPECTED] = 1'b1;

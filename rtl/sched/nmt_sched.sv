@@ -8,6 +8,7 @@ module nmt_sched
   import nmt_flowtab_pkg::PHASE_0;
   import nmt_flowtab_pkg::PHASE_1;
   import nmt_flowtab_pkg::LINK_ADD;
+  import nmt_flowtab_pkg::link_op_e;
   import nmt_vtime_pkg::*;
   import nmt_shaper_pkg::*;
   import nmt_sched_pkg::*;
@@ -338,7 +339,7 @@ module nmt_sched
       .list_req_parent    (refill_list_parent),
       .list_req_entry     (refill_list_entry),
       .list_req_key       (refill_list_key),
-      .list_rsp_valid     (flows.rsp_valid && (flows.rsp_op == OL_DEQ)),
+      .list_rsp_valid     (flows.rsp_valid && (flows.rsp_op == OL_DEQ) && (flows.rsp_tag == '0)),
       .list_rsp_status    (flows.rsp_status),
       .list_rsp_entry     (flows.rsp_entry),
       .list_rsp_key       (flows.rsp_key),
@@ -712,6 +713,35 @@ module nmt_sched
   assign vtime_waited = vt.rsp_valid && (vt.rsp_ctx == CTX_WAIT);
   assign tenants_done = tenants.rsp_valid && (tenants.rsp_op == OL_DEQ);
 
+  // Command effect signals
+  logic         freeing_q;
+  logic         cmd_done;
+  logic         cmd_leave;
+  logic         cmd_record_load;
+  tenant_rec_t  cmd_record;
+  logic         cmd_head_load;
+  logic         cmd_read_valid;
+  flow_id_t     cmd_read_flow;
+  logic         cmd_write_valid;
+  flow_id_t     cmd_write_flow;
+  logic         cmd_status_en;
+  flow_status_t cmd_write_status;
+  logic         cmd_write_tags_en;
+  flow_tags_t   cmd_write_tags;
+  logic         cmd_link_valid;
+  link_op_e     cmd_link_op;
+  flow_id_t     cmd_link_flow;
+  logic         cmd_busy;
+  logic         cmd_flows_valid;
+  olist_op_e    cmd_flows_op;
+  olist_entry_t cmd_flows_entry;
+  key_t         cmd_flows_key;
+  logic         cmd_tenants_valid;
+  olist_op_e    cmd_tenants_op;
+  olist_entry_t cmd_tenants_entry;
+  logic         cmd_vt_valid;
+  key_t         cmd_vt_key;
+
   nmt_sched_requests #(
       .NUM_TENANTS(NUM_TENANTS)
   ) u_requests (
@@ -778,6 +808,26 @@ module nmt_sched
       .vtime_key_q       (vtime_key_q),
       .vtime_waited      (vtime_waited),
       .wait_release_q    (wait_release_q),
+      .cmd_read_valid    (cmd_read_valid),
+      .cmd_read_flow     (cmd_read_flow),
+      .cmd_write_valid   (cmd_write_valid),
+      .cmd_write_flow    (cmd_write_flow),
+      .cmd_status_en     (cmd_status_en),
+      .cmd_write_status  (cmd_write_status),
+      .cmd_write_tags_en (cmd_write_tags_en),
+      .cmd_write_tags    (cmd_write_tags),
+      .cmd_link_valid    (cmd_link_valid),
+      .cmd_link_op       (cmd_link_op),
+      .cmd_link_flow     (cmd_link_flow),
+      .cmd_flows_valid   (cmd_flows_valid),
+      .cmd_flows_op      (cmd_flows_op),
+      .cmd_flows_entry   (cmd_flows_entry),
+      .cmd_flows_key     (cmd_flows_key),
+      .cmd_tenants_valid (cmd_tenants_valid),
+      .cmd_tenants_op    (cmd_tenants_op),
+      .cmd_tenants_entry (cmd_tenants_entry),
+      .cmd_vt_valid      (cmd_vt_valid),
+      .cmd_vt_key        (cmd_vt_key),
       .table_rd_en       (table_rd_en),
       .table_rd_addr     (table_rd_addr),
       .seq_vt_valid      (seq_vt_valid),
@@ -822,6 +872,84 @@ module nmt_sched
       refill_post = 1'b0;
     end
   end
+
+  // --------------------------------------------------------------------------
+  // Command effects on flows and tenants
+  // --------------------------------------------------------------------------
+  // A flow whose removal is pending leaves its post-grant event or its
+  // release as a free flow, through the idle-flow write of the event path.
+
+  nmt_sched_cmd u_cmd (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .active           (init_done && (state_q == SQ_CMD_RUN)),
+      .phase_1          (phase_1),
+      .cmd_op           (cmd_op_q),
+      .cmd_flow         (flow_q),
+      .cmd_tenant       (tenant_q),
+      .cmd_inv_weight   (cmd_inv_weight_q),
+      .cmd_pace         (cmd_pace_q),
+      .tenant_vtime     (tags_q.finish),
+      .record           (record_q),
+      .read_valid       (cmd_read_valid),
+      .read_flow        (cmd_read_flow),
+      .read_rsp_valid   (ft_cmd.read_rsp_valid),
+      .read_rsp_status  (ft_cmd.read_rsp_status),
+      .read_rsp_len     (ft_cmd.read_rsp_len),
+      .read_rsp_tags    (ft_cmd.read_rsp_tags),
+      .write_valid      (cmd_write_valid),
+      .write_flow       (cmd_write_flow),
+      .write_status_en  (cmd_status_en),
+      .write_status     (cmd_write_status),
+      .write_tags_en    (cmd_write_tags_en),
+      .write_tags       (cmd_write_tags),
+      .link_valid       (cmd_link_valid),
+      .link_ready       (ft_cmd.link_ready),
+      .link_op          (cmd_link_op),
+      .link_flow        (cmd_link_flow),
+      .link_rsp_valid   (ft_cmd.link_rsp_valid),
+      .link_rsp_op      (ft_cmd.link_rsp_op),
+      .link_rsp_head    (ft_cmd.link_rsp_head),
+      .link_rsp_next    (ft_cmd.link_rsp_next),
+      .flows_valid      (cmd_flows_valid),
+      .flows_ready      (flows.dec_ready),
+      .flows_op         (cmd_flows_op),
+      .flows_entry      (cmd_flows_entry),
+      .flows_key        (cmd_flows_key),
+      .flows_rsp_valid  (flows.rsp_valid),
+      .flows_rsp_op     (flows.rsp_op),
+      .flows_rsp_tagged (flows.rsp_tag != '0),
+      .flows_rsp_status (flows.rsp_status),
+      .flows_rsp_id     (flows.rsp_entry.id),
+      .flows_rsp_key    (flows.rsp_key),
+      .tenants_valid    (cmd_tenants_valid),
+      .tenants_ready    (tenants.dec_ready),
+      .tenants_op       (cmd_tenants_op),
+      .tenants_entry    (cmd_tenants_entry),
+      .tenants_rsp_valid(tenants.rsp_valid),
+      .tenants_rsp_op   (tenants.rsp_op),
+      .vt_valid         (cmd_vt_valid),
+      .vt_ready         (vt.req_ready),
+      .vt_key           (cmd_vt_key),
+      .busy             (cmd_busy),
+      .done             (cmd_done),
+      .class_leave      (cmd_leave),
+      .record_load      (cmd_record_load),
+      .record_out       (cmd_record),
+      .head_load        (cmd_head_load),
+      .event_note_valid (init_done && (state_q == SQ_EV_IDLE) && phase_0 && freeing_q),
+      .event_note_flow  (flow_q),
+      .note_valid       (ctl.note_valid),
+      .note_ready       (ctl.note_ready),
+      .note_flow        (ctl.note_flow),
+      .note_free        (ctl.note_free)
+  );
+
+  // Command effects still in hand, so that a flush result is posted only
+  // when every flow it visited is known free or pending
+  assign ctl.flush_busy = command_valid || cmd_busy || (state_q == SQ_CMD_READ) ||
+      (state_q == SQ_CMD_VTIME) || (state_q == SQ_CMD_FLOW) || (state_q == SQ_CMD_LINK) ||
+      (state_q == SQ_CMD_RUN) || ((state_q == SQ_WRITE_BACK) && (job_kind_q == JOB_COMMAND));
 
   // --------------------------------------------------------------------------
   // Sequencer
@@ -876,6 +1004,8 @@ module nmt_sched
       .tenant_q         (tenant_q),
       .tenants_done     (tenants_done),
       .vtime_waited     (vtime_waited),
+      .cmd_done         (cmd_done),
+      .cmd_leave        (cmd_leave),
       .state_q          (state_q),
       .request_done_q   (request_done_q),
       .result_job_q     (result_job_q),
@@ -970,6 +1100,18 @@ module nmt_sched
               record_q.flow_count <= '0;
             end
           end
+          if (cmd_op_q == CMD_SET_TENANT_RATE) begin
+            record_q.shaped <= cmd_rate_q != '0;
+          end
+        end
+      end
+
+      SQ_CMD_RUN: begin
+        if (cmd_record_load) begin
+          record_q <= cmd_record;
+        end
+        if (cmd_head_load) begin
+          head_len_q[tenant_addr_t'(tenant_q)] <= cmd_record.head_len;
         end
       end
 
@@ -978,6 +1120,11 @@ module nmt_sched
         tenant_q     <= ft_evt.lookup_rsp_tenant;
         tags_q       <= ft_evt.rekey_rsp_tags;
         served_len_q <= ft_evt.lookup_rsp_len;
+        freeing_q    <= ft_evt.lookup_rsp_status.remove_pending;
+        if (ft_evt.lookup_rsp_status.remove_pending) begin
+          status_q     <= '0;
+          event_kind_q <= EVENT_EMPTY;
+        end
       end
 
       SQ_RL_RECORD: begin
@@ -985,6 +1132,11 @@ module nmt_sched
         tenant_q    <= ft_evt.lookup_rsp_tenant;
         tags_q      <= ft_evt.rekey_rsp_tags;
         event_q.len <= ft_evt.lookup_rsp_len;
+        freeing_q   <= ft_evt.lookup_rsp_status.remove_pending;
+        if (ft_evt.lookup_rsp_status.remove_pending) begin
+          status_q     <= '0;
+          event_kind_q <= EVENT_EMPTY;
+        end
       end
 
       SQ_EV_CLASSIFY: begin

@@ -166,6 +166,7 @@ package nmt_sched_pkg;
     SQ_CMD_VTIME,
     SQ_CMD_FLOW,
     SQ_CMD_LINK,
+    SQ_CMD_RUN,
     SQ_EV_LOOKUP,
     SQ_EV_RECORD,
     SQ_EV_TENANT,

@@ -6,6 +6,7 @@ module nmt_sched_requests
   import nmt_flowtab_pkg::flow_status_t;
   import nmt_flowtab_pkg::flow_tags_t;
   import nmt_flowtab_pkg::LINK_ADD;
+  import nmt_flowtab_pkg::link_op_e;
   import nmt_vtime_pkg::*;
   import nmt_shaper_pkg::*;
   import nmt_sched_pkg::*;
@@ -88,6 +89,28 @@ module nmt_sched_requests
     input key_t                       vtime_key_q,
     input logic                       vtime_waited,
     input release_t                   wait_release_q,
+
+    // Command effects on flows and tenants
+    input logic         cmd_read_valid,
+    input flow_id_t     cmd_read_flow,
+    input logic         cmd_write_valid,
+    input flow_id_t     cmd_write_flow,
+    input logic         cmd_status_en,
+    input flow_status_t cmd_write_status,
+    input logic         cmd_write_tags_en,
+    input flow_tags_t   cmd_write_tags,
+    input logic         cmd_link_valid,
+    input link_op_e     cmd_link_op,
+    input flow_id_t     cmd_link_flow,
+    input logic         cmd_flows_valid,
+    input olist_op_e    cmd_flows_op,
+    input olist_entry_t cmd_flows_entry,
+    input key_t         cmd_flows_key,
+    input logic         cmd_tenants_valid,
+    input olist_op_e    cmd_tenants_op,
+    input olist_entry_t cmd_tenants_entry,
+    input logic         cmd_vt_valid,
+    input key_t         cmd_vt_key,
 
     // Table read and port grants
     output logic                           table_rd_en,
@@ -255,6 +278,39 @@ module nmt_sched_requests
           sh.req_len    = '0;
           sh.req_init   = !record_q.configured;
         end
+        if (cmd_op_q == CMD_SET_TENANT_RATE) begin
+          sh.req_valid = vtime_waited;
+          sh.req_op    = SH_CONFIG;
+          sh.req_len   = '0;
+        end
+      end
+
+      // Steps of nmt_sched_cmd, which asks for one port at a time
+      SQ_CMD_RUN: begin
+        ft_cmd.read_valid      = cmd_read_valid;
+        ft_cmd.read_flow       = cmd_read_flow;
+        ft_cmd.write_valid     = cmd_write_valid;
+        ft_cmd.write_flow      = cmd_write_flow;
+        ft_cmd.write_status_en = cmd_status_en;
+        ft_cmd.write_status    = cmd_write_status;
+        ft_cmd.write_tenant_en = 1'b0;
+        ft_cmd.write_tags_en   = cmd_write_tags_en;
+        ft_cmd.write_tags      = cmd_write_tags;
+        ft_cmd.link_valid      = cmd_link_valid;
+        ft_cmd.link_op         = cmd_link_op;
+        ft_cmd.link_flow       = cmd_link_flow;
+        flows.dec_valid        = cmd_flows_valid;
+        flows.dec_op           = cmd_flows_op;
+        flows.dec_entry        = cmd_flows_entry;
+        flows.dec_key          = cmd_flows_key;
+        flows.dec_tag          = cmd_flows_valid ? '1 : '0;
+        tenants.dec_valid      = cmd_tenants_valid;
+        tenants.dec_op         = cmd_tenants_op;
+        tenants.dec_entry      = cmd_tenants_entry;
+        vt.req_valid           = cmd_vt_valid;
+        vt.req_op              = VT_CLAMP;
+        vt.req_key             = cmd_vt_key;
+        vt.req_ctx             = CTX_W'(CTX_NONE);
       end
 
       SQ_CMD_FLOW: begin

@@ -60,6 +60,8 @@ module nmt_sched_steps
     input tenant_id_t  tenant_q,
     input logic        tenants_done,
     input logic        vtime_waited,
+    input logic        cmd_done,
+    input logic        cmd_leave,
 
     // Sequencer state
     output seq_state_e                     state_q,
@@ -115,7 +117,11 @@ module nmt_sched_steps
           end
           if (vtime_waited) begin
             request_done_q <= 1'b0;
-            state_q        <= (cmd_op_q == CMD_CFG_TENANT) ? SQ_WRITE_BACK : SQ_CMD_FLOW;
+            unique case (cmd_op_q)
+              CMD_CFG_TENANT, CMD_SET_TENANT_RATE: state_q <= SQ_WRITE_BACK;
+              CMD_ADD_FLOW:                        state_q <= SQ_CMD_FLOW;
+              default:                             state_q <= SQ_CMD_RUN;
+            endcase
           end
         end
 
@@ -128,6 +134,12 @@ module nmt_sched_steps
         SQ_CMD_LINK: begin
           if (link_ready) begin
             state_q <= SQ_IDLE;
+          end
+        end
+
+        SQ_CMD_RUN: begin
+          if (cmd_done) begin
+            state_q <= SQ_WRITE_BACK;
           end
         end
 
@@ -323,7 +335,8 @@ module nmt_sched_steps
       for (int unsigned index = 0; index < CLASSES; index++) begin
         class_count_q[index] <= class_count_q[index] +
             class_count_t'(class_listing && (record_q.cls == class_id_t'(index))) -
-            class_count_t'(tenants_done && (class_q == class_id_t'(index)));
+            class_count_t'(tenants_done && (class_q == class_id_t'(index))) -
+            class_count_t'(cmd_leave && (record_q.cls == class_id_t'(index)));
       end
     end
   end
