@@ -210,10 +210,10 @@ module nmt_evt_classify
   row_write_t event_now;
   row_write_t event_last_q;
 
-  // An add and a flow made free never meet in one cycle, because the
-  // command unit holds its notes in every effect cycle.
   // A remove clears the added bit at its effect, and a flow in service
-  // stays known by its service until its post-grant event.
+  // stays known by its service until its post-grant event. Notes of flows
+  // made free never meet a command effect, because the command unit holds
+  // them in every effect cycle.
   assign command_now.valid = (command_valid &&
       ((command_op == CMD_ADD_FLOW) || (command_op == CMD_REMOVE_FLOW))) || free_valid;
   assign command_now.value = !free_valid && (command_op == CMD_ADD_FLOW);
