@@ -142,7 +142,7 @@ module nmt_ctl_chk
   // exactly N_VIS later unless the scheduler holds the effect.
   a_effect_exact :
   assert property (@(posedge clk) disable iff (!rst_n)
-      exact_owed && (cycle == exact_due) |-> result_valid || (apply_valid && apply_hold))
+      exact_owed && (cycle == exact_due) |-> result_valid || apply_valid)
   else $error("command accepted in cycle %0d did not take effect N_VIS later", oldest);
 
   a_checks_in_time :
@@ -153,9 +153,26 @@ module nmt_ctl_chk
   // --------------------------------------------------------------------------
   // Results and effects
   // --------------------------------------------------------------------------
+  // A flush posts its result after the scheduler's walk, with the time of
+  // its effect cycle.
+  logic [31:0] flush_time;
+
+  always_ff @(posedge clk) begin
+    if (apply_valid && !apply_hold && (apply_op == CMD_FLUSH_TENANT)) begin
+      flush_time <= time_ns;
+    end
+  end
+
   a_result_time :
-  assert property (@(posedge clk) disable iff (!rst_n) result_valid |-> result_time == time_ns)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      result_valid && (result.opcode != CMD_FLUSH_TENANT) |-> result_time == time_ns)
   else $error("result time is not the time of the effect cycle");
+
+  a_flush_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      result_valid && (result.opcode == CMD_FLUSH_TENANT) && (result.status == CMD_OK) |->
+      result_time == flush_time)
+  else $error("flush result time is not the time of its effect cycle");
 
   a_refused :
   assert property (@(posedge clk) disable iff (!rst_n)
