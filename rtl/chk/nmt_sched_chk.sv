@@ -75,7 +75,23 @@ module nmt_sched_chk
     input logic            refill_key_request,
     input logic            refill_key_answer,
     input logic            refill_list_request,
-    input logic            refill_list_answer
+    input logic            refill_list_answer,
+
+    // Cycle profile
+    input seq_state_e  state,
+    input logic        take_result,
+    input logic        take_continue,
+    input logic        take_resume,
+    input logic        take_outcome,
+    input logic        take_release,
+    input logic        take_event,
+    input event_kind_e take_event_kind,
+    input logic        answer_wait,
+    input logic        interlock_wait,
+    input logic        charge_wait,
+    input logic        refill_late,
+    input logic        class_offered,
+    input logic        tenants_quiet
 );
 
   function automatic logic in_flight(input tenant_id_t probe);
@@ -267,6 +283,118 @@ module nmt_sched_chk
   c_refill_port_wait :
   cover property (@(posedge clk) disable iff (!rst_n) refill_port_wait);
 
+
+  // --------------------------------------------------------------------------
+  // Cycle profile
+  // --------------------------------------------------------------------------
+  // With +sched_profile, the sequencer's cycles are counted by state and, in
+  // idle cycles, by what holds the next job, and printed every
+  // PROFILE_INTERVAL cycles.
+  localparam int unsigned PROFILE_INTERVAL = 10000;
+  localparam int unsigned STATES = 1 << $bits(seq_state_e);
+
+  typedef enum int unsigned {
+    IDLE_START,
+    IDLE_ANSWER,
+    IDLE_INTERLOCK,
+    IDLE_CHARGE,
+    IDLE_LATE,
+    IDLE_NO_CLASS,
+    IDLE_LIST_BUSY,
+    IDLE_INPUT,
+    IDLE_REASONS
+  } idle_reason_e;
+
+  typedef enum int unsigned {
+    JOB_COUNT_DECISION,
+    JOB_COUNT_RESULT,
+    JOB_COUNT_OUTCOME,
+    JOB_COUNT_RELEASE,
+    JOB_COUNT_NEW,
+    JOB_COUNT_CONTINUED,
+    JOB_COUNT_EMPTY,
+    JOB_COUNT_COMMAND,
+    JOB_COUNT_RESUME,
+    JOB_COUNTS
+  } job_count_e;
+
+  bit              profile_on;
+  longint unsigned profile_cycle;
+  longint unsigned state_cycles  [      STATES];
+  longint unsigned idle_cycles   [IDLE_REASONS];
+  longint unsigned job_counts    [  JOB_COUNTS];
+  longint unsigned grants_seen;
+
+  initial profile_on = $test$plusargs("sched_profile");
+
+  function automatic idle_reason_e idle_reason();
+    if (take_decision || take_command || take_result || take_continue || take_resume ||
+        take_outcome || take_release || take_event) begin
+      return IDLE_START;
+    end
+    if (answer_wait) return IDLE_ANSWER;
+    if (interlock_wait) return IDLE_INTERLOCK;
+    if (!caught_up) return IDLE_INPUT;
+    if (refill_late) return IDLE_LATE;
+    if (!class_offered) return IDLE_NO_CLASS;
+    if (charge_wait) return IDLE_CHARGE;
+    if (!tenants_quiet) return IDLE_LIST_BUSY;
+    return IDLE_INPUT;
+  endfunction
+
+  task automatic profile_print();
+    string line;
+    line = $sformatf("SCHED PROFILE cycle %0d grants %0d jobs", profile_cycle, grants_seen);
+    for (int unsigned index = 0; index < JOB_COUNTS; index++) begin
+      line = {line, $sformatf(" %s=%0d", job_count_e'(index), job_counts[index])};
+    end
+    line = {line, " idle"};
+    for (int unsigned index = 0; index < IDLE_REASONS; index++) begin
+      line = {line, $sformatf(" %s=%0d", idle_reason_e'(index), idle_cycles[index])};
+    end
+    line = {line, " states"};
+    for (int unsigned index = 1; index < STATES; index++) begin
+      if (state_cycles[index] != 0) begin
+        line = {line, $sformatf(" %s=%0d", seq_state_e'(index), state_cycles[index])};
+      end
+    end
+    $display("%s", line);
+  endtask
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      profile_cycle <= 0;
+    end else if (profile_on && init_done) begin
+      profile_cycle <= profile_cycle + 1;
+      if (state == SQ_IDLE) begin
+        idle_cycles[idle_reason()] <= idle_cycles[idle_reason()] + 1;
+      end else begin
+        state_cycles[state] <= state_cycles[state] + 1;
+      end
+      if (take_continue) job_counts[JOB_COUNT_DECISION] <= job_counts[JOB_COUNT_DECISION] + 1;
+      if (take_result) job_counts[JOB_COUNT_RESULT] <= job_counts[JOB_COUNT_RESULT] + 1;
+      if (take_outcome) job_counts[JOB_COUNT_OUTCOME] <= job_counts[JOB_COUNT_OUTCOME] + 1;
+      if (take_release) job_counts[JOB_COUNT_RELEASE] <= job_counts[JOB_COUNT_RELEASE] + 1;
+      if (take_command) job_counts[JOB_COUNT_COMMAND] <= job_counts[JOB_COUNT_COMMAND] + 1;
+      if (take_resume) job_counts[JOB_COUNT_RESUME] <= job_counts[JOB_COUNT_RESUME] + 1;
+      if (take_event) begin
+        unique case (take_event_kind)
+          EVENT_NEW:       job_counts[JOB_COUNT_NEW] <= job_counts[JOB_COUNT_NEW] + 1;
+          EVENT_CONTINUED: job_counts[JOB_COUNT_CONTINUED] <= job_counts[JOB_COUNT_CONTINUED] + 1;
+          default:         job_counts[JOB_COUNT_EMPTY] <= job_counts[JOB_COUNT_EMPTY] + 1;
+        endcase
+      end
+      if (grant_push) grants_seen <= grants_seen + 1;
+      if ((profile_cycle + 1) % PROFILE_INTERVAL == 0) begin
+        profile_print();
+        foreach (state_cycles[index]) state_cycles[index] <= 0;
+        foreach (idle_cycles[index]) idle_cycles[index] <= 0;
+        foreach (job_counts[index]) job_counts[index] <= 0;
+        grants_seen <= 0;
+      end
+    end
+  end
+
   // --------------------------------------------------------------------------
   // Refill wait counts
   // --------------------------------------------------------------------------
@@ -355,6 +483,20 @@ bind nmt_sched nmt_sched_chk u_sched_chk (
     .refill_key_request  (refill_vt_valid && refill_vt_ready && refill_vt_wait),
     .refill_key_answer   (vt.rsp_valid && (vt.rsp_ctx == CTX_W'(CTX_REFILL))),
     .refill_list_request (refill_list_valid && refill_list_ready && refill_list_op == OL_DEQ),
-    .refill_list_answer  (flows.rsp_valid && (flows.rsp_op == OL_DEQ) && (flows.rsp_tag == '0))
+    .refill_list_answer  (flows.rsp_valid && (flows.rsp_op == OL_DEQ) && (flows.rsp_tag == '0)),
+    .state               (state_q),
+    .take_result         (take_result),
+    .take_continue       (take_continue),
+    .take_resume         (take_resume),
+    .take_outcome        (take_outcome),
+    .take_release        (take_release),
+    .take_event          (take_event),
+    .take_event_kind     (evq.event_head.kind),
+    .answer_wait         (dc_pending_q && !dc_answered_q && !tenants_done),
+    .interlock_wait      (interlock_wait),
+    .charge_wait         (charge_wait_q != '0),
+    .refill_late         (refill_late),
+    .class_offered       (root.take_valid && evq.grant_room),
+    .tenants_quiet       (tenants_quiet)
 );
 `endif
