@@ -72,9 +72,15 @@ runs in make test and is reported there without failing the run.
        the grant transfer, against specification section 3.2, can do this.
        Not tested.
    * - Event table and commands
-     - The event table's added bit is set only by add flow. Remove, pending
-       removal, move and flush are not reflected in it, because those
-       commands are not built.
+     - The event checks learn that a flow became free when the sequencer
+       applies the remove or flush, and for a pending removal at its
+       post-grant event or release. Under load this can be well after the
+       logical cycle, so an event or command on that flow in between sees
+       it as still added or pending. An event of a waiting flow whose
+       removal is pending is dropped with ERR_EVT_FLOW, where the
+       specification coalesces an unflagged event and gives
+       ERR_EVT_UNEXPECTED for a post-grant one. A flushed flow is seen as
+       removed only when the walk reaches it.
    * - Starvation alarm limits
      - The alarm counts a class from the logical cycle in which its first
        tenant was listed, but the cycles between the decision that takes a
@@ -94,26 +100,31 @@ runs in make test and is reported there without failing the run.
        cycles, or of more than 2,047 cycles for a job, can therefore place a
        due cycle or a release time wrongly. An assertion bounds the lag at
        2^24 cycles.
-   * - Commands not built
-     - CMD_REMOVE_FLOW, CMD_MOVE_FLOW, CMD_SET_FLOW_WEIGHT, CMD_SET_FLOW_RATE,
-       CMD_SET_TENANT_WEIGHT, CMD_SET_TENANT_RATE and CMD_FLUSH_TENANT run
-       every check of specification section 5.3, and when they would pass
-       them they complete with CMD_ERR_OPCODE and change nothing. A
-       configure tenant that changes a configured tenant's class stops the
+   * - Move flow and class change not built
+     - CMD_MOVE_FLOW runs every check of specification section 5.3 and then
+       completes with CMD_ERR_OPCODE and changes nothing, also for a move to
+       the flow's own tenant, which the specification completes with CMD_OK.
+       A configure tenant that changes a configured tenant's class stops the
        simulation on an assertion, because the class rebase is not built.
-       The withdrawal, move and flush cases of the design review (R12, R15,
-       R16, R19, R27) are therefore not exercised, and test-top-equal-ranks-cmd
-       fails on its reweight and move while its built part,
+       Remove, set flow weight and rate, set tenant weight and rate and
+       flush are built in the sequencer's command job (nmt_sched_cmd.sv).
+       The move cases of the design review (R12, R16) are not exercised,
+       and test-top-equal-ranks-cmd fails on its move while its built part,
        test-top-equal-ranks, passes.
-   * - test-top-inflight-cmd, test-top-stress-cmd
-     - Fail at their first move, reweight or re-rate, which completes with
-       CMD_ERR_OPCODE where the specification gives CMD_OK (commands not
-       built).
-   * - test-top-cmd-states, test-top-withdraw, test-top-move, test-top-flush
-     - Fail at their first remove, move or flush, which completes with
-       CMD_ERR_OPCODE where the specification gives CMD_OK (commands not
-       built). Their later parts, written from the specification, are not
-       yet checked against the design.
+   * - Flush result time
+     - A flush walks the tenant's flow links at about 6 cycles a flow, plus
+       one EXTRACT for each listed flow, and starts only when the sequencer
+       reaches the command, so a 1,024-flow flush posts its result later
+       than test-top-flush polls for it.
+   * - Command unit file size
+     - nmt_sched_cmd.sv holds about 730 lines and is not split.
+   * - test-top-inflight-cmd, test-top-stress-cmd, test-top-move, test-top-cmd-states, test-top-withdraw
+     - Fail at their first move, which completes with CMD_ERR_OPCODE where
+       the specification gives CMD_OK (move not built). Their removes,
+       reweights, re-rates and flushes before that point match the model.
+   * - test-top-flush
+     - Fails because the flush result comes later than the test polls for
+       it (flush result time, above).
    * - test-release-engine-group, test-release-engine-tenant
      - Fail. With the list engine RTL, releases of a burst of one group (1,024
        flows, or 64 tenants, due in one ns) fall behind their visibility
@@ -134,9 +145,8 @@ runs in make test and is reported there without failing the run.
    * - Release routes not covered
      - The pacing advance of a grant is applied at the flow's post-grant
        event, which is exact unless the pacing rate changes while the flow is
-       in service. A tenant's shaped flag comes only from configure tenant,
-       because set tenant rate is not built. A removal pending at a release
-       is not handled, because remove is not built.
+       in service, and a rate set while the flow is in service is used for
+       the advance of the frame already granted, one grant early.
    * - List engine rate
      - Missed. make rate-olist measures 0.031 operations per cycle for the
        mixed-weight stream and 0.048 for the clamp-heavy stream on one parent

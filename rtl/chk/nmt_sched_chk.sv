@@ -385,7 +385,7 @@ module nmt_sched_chk
         endcase
       end
       if (grant_push) grants_seen <= grants_seen + 1;
-      if ((profile_cycle + 1) % PROFILE_INTERVAL == 0) begin
+      if ((profile_cycle + 1) % longint'(PROFILE_INTERVAL) == 0) begin
         profile_print();
         foreach (state_cycles[index]) state_cycles[index] <= 0;
         foreach (idle_cycles[index]) idle_cycles[index] <= 0;
