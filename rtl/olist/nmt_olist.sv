@@ -114,182 +114,69 @@ module nmt_olist
   assign bus.init_done = rst_n && init_done_q;
 
   // --------------------------------------------------------------------------
-  // Request arbitration
+  // Request acceptance
   // --------------------------------------------------------------------------
-  localparam int unsigned REQ_DEPTH = 2;
-
-  logic                       replay_valid_q;
-  op_t                        replay_q;
-  logic                       take_dec;
-  logic                       take_mnt;
-  op_t                        request;
-  op_t                        req_q          [REQ_DEPTH];
-  logic [$clog2(REQ_DEPTH):0] req_count_q;
-  logic                       issue_new;
-  logic                       issue_hist;
-  logic                       issue_replay;
-
-  function automatic kind_e kind_of(input olist_op_e op);
-    case (op)
-      OL_PUSH:     return KIND_PUSH;
-      OL_DEQ:      return KIND_DEQ;
-      OL_PUSH_DEQ: return KIND_PUSH_DEQ;
-      OL_EXTRACT:  return LOC_EN ? KIND_EXTRACT : KIND_BAD;
-      OL_DEQ_HEAD: return KIND_DEQ_HEAD;
-      default:     return KIND_BAD;
-    endcase
-  endfunction
-
-  // A request is accepted while few operations wait to pass the plan stage
-  // and few of them fall in the bucket of its parent (low parent bits),
-  // because each operation of a parent may wait for the one before it and
-  // the response must leave within its time limit. The counts are registered
-  // and corrected by the request accepted in the cycle before, so ready
-  // depends only on a small mux of the parent's low bits.
-  localparam int unsigned ACCEPT_LIMIT = 12;
-  localparam int unsigned PARENT_LIMIT = 3;
-  localparam int unsigned BUCKET_W = (PARENT_W < 4) ? PARENT_W : 4;
-  localparam int unsigned BUCKETS = 1 << BUCKET_W;
-
   logic [       HIST-1:0] order_used;
-  logic [$bits(op_t)-1:0] order_records [   HIST];
-  logic [       HIST_W:0] waiting;
-  logic [       HIST_W:0] waiting_q;
-  logic [       HIST_W:0] bucket_count  [BUCKETS];
-  logic [    BUCKETS-1:0] bucket_full_q;
-  logic [    BUCKETS-1:0] bucket_near_q;
-  logic                   last_valid_q;
-  logic [   BUCKET_W-1:0] last_bucket_q;
-  logic                   base_room;
-  logic                   dec_enable;
-  logic                   mnt_enable;
-  logic                   pick_mnt;
+  logic [$bits(op_t)-1:0] order_records  [HIST];
+  logic                   take_dec;
+  logic                   take_mnt;
+  logic                   req_queued;
+  op_t                    req_head;
+  logic                   replay_valid_q;
+  op_t                    replay_q;
+  logic                   issue_new;
+  logic                   issue_hist;
+  logic                   issue_replay;
 
-  assign base_room = rst_n && init_done_q && req_count_q < ($clog2(REQ_DEPTH) + 1)'(REQ_DEPTH);
-
-  // Only the parent of each record is counted.
-  /* verilator lint_off UNUSEDSIGNAL */
-  always_comb begin
-    op_t record;
-    waiting = (HIST_W + 1)'(req_count_q);
-    for (int unsigned bucket = 0; bucket < BUCKETS; bucket++) begin
-      bucket_count[bucket] = '0;
-    end
-    for (int unsigned index = 0; index < REQ_DEPTH; index++) begin
-      if (($clog2(REQ_DEPTH) + 1)'(index) < req_count_q) begin
-        bucket_count[req_q[index].parent[BUCKET_W-1:0]] =
-            bucket_count[req_q[index].parent[BUCKET_W-1:0]] + (HIST_W + 1)'(1);
-      end
-    end
-    for (int unsigned index = 0; index < HIST; index++) begin
-      record = op_t'(order_records[index]);
-      if (order_used[index]) begin
-        waiting = waiting + (HIST_W + 1)'(1);
-        bucket_count[record.parent[BUCKET_W-1:0]] =
-            bucket_count[record.parent[BUCKET_W-1:0]] + (HIST_W + 1)'(1);
-      end
-    end
-  end
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      last_valid_q  <= 1'b0;
-      waiting_q     <= '0;
-      bucket_full_q <= '0;
-      bucket_near_q <= '0;
-    end else begin
-      last_valid_q <= take_dec || take_mnt;
-      waiting_q    <= waiting;
-      for (int unsigned bucket = 0; bucket < BUCKETS; bucket++) begin
-        bucket_full_q[bucket] <= bucket_count[bucket] >= (HIST_W + 1)'(PARENT_LIMIT);
-        bucket_near_q[bucket] <= bucket_count[bucket] >= (HIST_W + 1)'(PARENT_LIMIT - 1);
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    last_bucket_q <= request.parent[BUCKET_W-1:0];
-  end
-
-  function automatic logic bucket_room(input logic [BUCKET_W-1:0] bucket);
-    return !bucket_full_q[bucket] && !(last_valid_q && last_bucket_q == bucket &&
-                                       bucket_near_q[bucket]);
-  endfunction
-
-  always_comb begin
-    logic open;
-    open       = waiting_q + (HIST_W + 1)'(last_valid_q) < (HIST_W + 1)'(ACCEPT_LIMIT);
-    dec_enable = base_room && open && bucket_room(bus.dec_parent[BUCKET_W-1:0]);
-    mnt_enable = base_room && open && bucket_room(bus.mnt_parent[BUCKET_W-1:0]);
-  end
-
-  nmt_olist_arbiter #(
-      .MNT_SHARE(MNT_SHARE)
-  ) u_arbiter (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .dec_valid(bus.dec_valid),
-      .mnt_valid(bus.mnt_valid),
-      .pick_mnt (pick_mnt),
-      .enable   (pick_mnt ? mnt_enable : dec_enable),
-      .take_dec (take_dec),
-      .take_mnt (take_mnt)
+  nmt_olist_accept #(
+      .PARENTS  (PARENTS),
+      .POOL_SIZE(POOL_SIZE),
+      .BANKS    (BANKS),
+      .ENTRIES  (ENTRIES),
+      .SLOTS    (SLOTS),
+      .LOC_EN   (LOC_EN),
+      .LOC_DEPTH(LOC_DEPTH),
+      .MNT_SHARE(MNT_SHARE),
+      .HELD     (HELD),
+      .PARENT_W (PARENT_W),
+      .TAG_W    (TAG_W),
+      .HEAD_N   (HEAD_N)
+  ) u_accept (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .init_done        (init_done_q),
+      .dec_valid        (bus.dec_valid),
+      .dec_op           (bus.dec_op),
+      .dec_parent       (bus.dec_parent),
+      .dec_tag          (bus.dec_tag),
+      .dec_entry        (bus.dec_entry),
+      .dec_key          (bus.dec_key),
+      .dec_pend_valid   (bus.dec_pend_valid),
+      .dec_pend_eligible(bus.dec_pend_eligible),
+      .dec_pend_key     (bus.dec_pend_key),
+      .mnt_valid        (bus.mnt_valid),
+      .mnt_op           (bus.mnt_op),
+      .mnt_parent       (bus.mnt_parent),
+      .mnt_tag          (bus.mnt_tag),
+      .mnt_entry        (bus.mnt_entry),
+      .mnt_key          (bus.mnt_key),
+      .take_dec         (take_dec),
+      .take_mnt         (take_mnt),
+      .order_used       (order_used),
+      .order_records    (order_records),
+      .issue            (issue_new),
+      .queued           (req_queued),
+      .queue_head       (req_head)
   );
 
   assign bus.dec_ready = take_dec;
   assign bus.mnt_ready = take_mnt;
   assign bus.perf_op   = take_dec || take_mnt;
 
-  always_comb begin
-    request = '0;
-    if (take_mnt) begin
-      request.kind   = kind_of(bus.mnt_op);
-      request.op     = bus.mnt_op;
-      request.parent = bus.mnt_parent;
-      request.tag    = bus.mnt_tag;
-      request.entry  = bus.mnt_entry;
-      request.key    = bus.mnt_key;
-    end else begin
-      request.kind          = kind_of(bus.dec_op);
-      request.op            = bus.dec_op;
-      request.parent        = bus.dec_parent;
-      request.tag           = bus.dec_tag;
-      request.entry         = bus.dec_entry;
-      request.key           = bus.dec_key;
-      request.pend_valid    = bus.dec_pend_valid;
-      request.pend_eligible = bus.dec_pend_eligible;
-      request.pend_key      = bus.dec_pend_key;
-    end
-  end
-
-  // Accepted requests in order
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      req_count_q <= '0;
-    end else begin
-      req_count_q <= req_count_q + ($clog2(REQ_DEPTH) + 1)'(take_dec || take_mnt) -
-          ($clog2(REQ_DEPTH) + 1)'(issue_new);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (issue_new) begin
-      req_q[0] <= req_q[1];
-    end
-    if (take_dec || take_mnt) begin
-      if (req_count_q == '0 || (req_count_q == ($clog2(REQ_DEPTH) + 1)'(1) && issue_new)) begin
-        req_q[0] <= request;
-      end else begin
-        req_q[1] <= request;
-      end
-    end
-  end
-
   // --------------------------------------------------------------------------
   // Held descriptors
   // --------------------------------------------------------------------------
-  localparam int unsigned REFS_W = $clog2(STAGES + HIST + REQ_DEPTH + 2);
+  localparam int unsigned REFS_W = $clog2(STAGES + HIST + 4);
 
   logic                          held_hit;
   held_index_t                   held_hit_index;
@@ -321,7 +208,7 @@ module nmt_olist
   ) u_held (
       .clk         (clk),
       .rst_n       (rst_n),
-      .find_parent (req_q[0].parent),
+      .find_parent (req_head.parent),
       .find_hit    (held_hit),
       .find_index  (held_hit_index),
       .free_valid  (held_free),
@@ -329,7 +216,7 @@ module nmt_olist
       .take        (issue_new),
       .take_new    (issue_new && !held_hit),
       .take_index  (take_index),
-      .take_parent (req_q[0].parent),
+      .take_parent (req_head.parent),
       .load_data   (desc_rd_data),
       .done        (held_done),
       .done_index  (pipe[ST_FINISH].held),
@@ -347,7 +234,7 @@ module nmt_olist
   // A parent that is not held is read from the RAM when its first
   // operation issues, and lands in its entry in the next cycle.
   assign desc_rd_en   = issue_new && !held_hit;
-  assign desc_rd_addr = DESC_ADDR_W'(req_q[0].parent);
+  assign desc_rd_addr = DESC_ADDR_W'(req_head.parent);
 
   // --------------------------------------------------------------------------
   // Issue
@@ -393,8 +280,8 @@ module nmt_olist
     for (int unsigned index = 0; index < HIST; index++) begin
       record = op_t'(order_records[index]);
       if (order_used[index] && record.kind == KIND_EXTRACT &&
-          record.entry.id == req_q[0].entry.id &&
-          (req_q[0].kind == KIND_PUSH || req_q[0].kind == KIND_PUSH_DEQ)) begin
+          record.entry.id == req_head.entry.id &&
+          (req_head.kind == KIND_PUSH || req_head.kind == KIND_PUSH_DEQ)) begin
         id_wait = 1'b1;
       end
     end
@@ -404,7 +291,7 @@ module nmt_olist
   assign issue_replay = advance && replay_valid_q;
   assign issue_hist = advance && !squash && !replay_valid_q && order_pending;
   assign issue_new    = advance && !squash && !replay_valid_q && !order_pending &&
-      req_count_q != '0 && order_room && (held_hit || held_free) && !id_wait;
+      req_queued && order_room && (held_hit || held_free) && !id_wait;
 
   nmt_olist_order #(
       .DEPTH(HIST),
@@ -434,7 +321,7 @@ module nmt_olist
       issue_op            = op_t'(order_pending_record);
       issue_op.order_slot = order_pending_slot;
     end else begin
-      issue_op            = req_q[0];
+      issue_op            = req_head;
       issue_op.held       = take_index;
       issue_op.order_slot = order_add_slot;
     end
@@ -445,7 +332,7 @@ module nmt_olist
   // parent has no entry, or while the plan stage drops the front stages.
   assign bus.perf_hazard_stall = rst_n && init_done_q && (squash ||
       ((bus.dec_valid || bus.mnt_valid) && !take_dec && !take_mnt) ||
-      (advance && !issue_op.valid && (order_pending || req_count_q != '0)));
+      (advance && !issue_op.valid && (order_pending || req_queued)));
 
   // --------------------------------------------------------------------------
   // Pipeline registers
@@ -538,8 +425,7 @@ module nmt_olist
       loc_hold_q <= loc_land;
     end
   end else begin : g_no_loc
-    assign loc_land  = '0;
-    assign loc_known = 1'b0;
+    assign loc_land = '0;
   end
 
   ptr_t loc_q;
@@ -631,29 +517,9 @@ module nmt_olist
       .loc_risk    (loc_risk)
   );
 
-  // Edit outputs
-  olist_entry_t       edit_removed;
-  row_t               edit_target_row;
-  count_t             edit_target_count;
-  logic               edit_target_write;
-  logic               edit_target_freed;
-  logic         [1:0] edit_other_kind;
-  row_t               edit_other_row;
-  count_t             edit_other_count;
-  logic               edit_other_write;
-  logic               edit_other_freed;
-  logic               edit_entry_moved;
-  logic               edit_entry_to_other;
-  logic               edit_shifted_valid;
-  entry_id_t          edit_shifted_id;
-  logic               edit_shifted_to_other;
-  logic               edit_head_changed;
-  olist_entry_t       edit_head             [HEAD_N];
-  logic               edit_insert;
-  logic               edit_remove;
-  logic               edit_swap;
-  logic               edit_entry_wins;
-  logic               edit_need_alloc;
+  op_t  edit_next;
+  row_t edit_target_row;
+  row_t edit_other_row;
 
   always_comb begin
     for (int unsigned stage = 0; stage < STAGES; stage++) begin
@@ -669,51 +535,7 @@ module nmt_olist
     next_op[ST_PLAN]                = plan_next;
     next_op[ST_ROW_CMP]             = compare_next;
     next_op[ST_ROW_ENC]             = encode_row_next;
-
-    // Edit
-    begin
-      op_t op;
-      op = pipe[ST_EDIT];
-      if (op.kind != KIND_INSERT) begin
-        op.result = (edit_entry_wins || op.status != OLS_OK) ? op.entry : edit_removed;
-      end
-      op.again = op.kind == KIND_PUSH_DEQ && op.status == OLS_OK && !edit_entry_wins && !op.swap;
-      if (op.kind == KIND_INSERT) begin
-        op.head_changed = op.head_changed || edit_head_changed;
-      end else begin
-        op.head_changed = edit_head_changed;
-      end
-      op.remove           = edit_remove;
-      op.swap             = edit_swap;
-      op.insert           = edit_insert;
-      op.target_count_new = edit_target_count;
-      op.target_write     = edit_target_write;
-      op.target_freed     = edit_target_freed;
-      op.target_min_rank  = edit_target_row[0].rank;
-      op.other_kind       = edit_other_kind;
-      op.other_count      = edit_other_count;
-      op.other_write      = edit_other_write;
-      op.other_freed      = edit_other_freed;
-      op.other_min_rank   = edit_other_row[0].rank;
-      case (edit_other_kind)
-        OTHER_LEFT:  op.other_ptr = op.ptr_left;
-        OTHER_RIGHT: op.other_ptr = op.ptr_right;
-        default:     op.other_ptr = pool_bus.alloc_ptr;
-      endcase
-      op.loc_entry_valid = LOC_EN && edit_entry_moved;
-      op.loc_entry_ptr   = edit_entry_to_other ? op.other_ptr : op.ptr_target;
-      op.loc_shift_valid = LOC_EN && edit_shifted_valid;
-      op.loc_shift_id    = edit_shifted_id;
-      op.loc_shift_ptr   = edit_shifted_to_other ? op.other_ptr : op.ptr_target;
-      // A second pass that inserts beyond the first entries keeps the head
-      // found by the first pass.
-      if (op.kind != KIND_INSERT || edit_head_changed) begin
-        for (int unsigned head = 0; head < HEAD_N; head++) begin
-          op.head[head] = edit_head[head];
-        end
-      end
-      next_op[ST_EDIT] = op;
-    end
+    next_op[ST_EDIT]                = edit_next;
   end
 
   // --------------------------------------------------------------------------
@@ -819,97 +641,33 @@ module nmt_olist
   // --------------------------------------------------------------------------
   // Edit
   // --------------------------------------------------------------------------
-  row_t             edit_left;
-  row_t             edit_target;
-  row_t             edit_right;
-  logic [CNT_W-1:0] edit_index;
-
-  assign edit_left   = edit_rows_q[ROW_LEFT];
-  assign edit_target = edit_rows_q[ROW_TARGET];
-  assign edit_right  = edit_rows_q[ROW_RIGHT];
-  assign edit_index  = pipe[ST_EDIT].position;
-
-  always_comb begin
-    logic winner_first;
-    winner_first = !pipe[ST_EDIT].rank_gt[IDX_W'(pipe[ST_EDIT].position)];
-    edit_entry_wins = pipe[ST_EDIT].kind == KIND_PUSH_DEQ && pipe[ST_EDIT].status == OLS_OK &&
-        (!pipe[ST_EDIT].has_winner || (!winner_first && pipe[ST_EDIT].entry_eligible));
-    edit_swap = pipe[ST_EDIT].valid && pipe[ST_EDIT].swap && !edit_entry_wins;
-    edit_remove = pipe[ST_EDIT].valid && pipe[ST_EDIT].remove && !edit_entry_wins &&
-        !pipe[ST_EDIT].swap;
-    edit_insert = pipe[ST_EDIT].valid && pipe[ST_EDIT].insert;
-    edit_need_alloc = edit_insert &&
-        (pipe[ST_EDIT].list_empty || (pipe[ST_EDIT].count_target == FULL && !pipe[ST_EDIT].split_right));
-  end
-
-  nmt_olist_edit #(
-      .ENTRIES(ENTRIES),
-      .HEAD_N (HEAD_N)
-  ) u_edit (
-      .insert          (edit_insert),
-      .remove          (edit_remove),
-      .swap            (edit_swap),
-      .list_empty      (pipe[ST_EDIT].list_empty),
-      .entry           (pipe[ST_EDIT].entry),
-      .index           (edit_index),
-      .insert_index    (pipe[ST_EDIT].insert_position),
-      .split_right     (pipe[ST_EDIT].split_right),
-      .borrow_left     (pipe[ST_EDIT].borrow_left),
-      .borrow_right    (pipe[ST_EDIT].borrow_right),
-      .slot_first      (pipe[ST_EDIT].slot_first),
-      .slot_second     (pipe[ST_EDIT].slot_second),
-      .first_count     (pipe[ST_EDIT].first_count),
-      .left_read       (pipe[ST_EDIT].read_left),
-      .right_read      (pipe[ST_EDIT].read_right),
-      .row_left        (edit_left),
-      .row_target      (edit_target),
-      .row_right       (edit_right),
-      .count_left      (pipe[ST_EDIT].count_left),
-      .count_target    (pipe[ST_EDIT].count_target),
-      .count_right     (pipe[ST_EDIT].count_right),
-      .removed         (edit_removed),
-      .target_row      (edit_target_row),
-      .target_count    (edit_target_count),
-      .target_write    (edit_target_write),
-      .target_freed    (edit_target_freed),
-      .other_kind      (edit_other_kind),
-      .other_row       (edit_other_row),
-      .other_count     (edit_other_count),
-      .other_write     (edit_other_write),
-      .other_freed     (edit_other_freed),
-      .entry_moved     (edit_entry_moved),
-      .entry_to_other  (edit_entry_to_other),
-      .shifted_valid   (edit_shifted_valid),
-      .shifted         (edit_shifted_id),
-      .shifted_to_other(edit_shifted_to_other),
-      .head_changed    (edit_head_changed),
-      .head_entry      (edit_head)
+  nmt_olist_edit_stage #(
+      .PARENTS  (PARENTS),
+      .POOL_SIZE(POOL_SIZE),
+      .BANKS    (BANKS),
+      .ENTRIES  (ENTRIES),
+      .SLOTS    (SLOTS),
+      .LOC_EN   (LOC_EN),
+      .LOC_DEPTH(LOC_DEPTH),
+      .HELD     (HELD),
+      .PARENT_W (PARENT_W),
+      .TAG_W    (TAG_W),
+      .HEAD_N   (HEAD_N)
+  ) u_edit_stage (
+      .advance    (advance),
+      .edit_in    (pipe[ST_EDIT]),
+      .row_left   (edit_rows_q[ROW_LEFT]),
+      .row_target (edit_rows_q[ROW_TARGET]),
+      .row_right  (edit_rows_q[ROW_RIGHT]),
+      .alloc_ready(pool_bus.alloc_ready),
+      .alloc_ptr  (pool_bus.alloc_ptr),
+      .alloc_take (pool_bus.alloc_take),
+      .alloc_avoid(pool_bus.alloc_avoid),
+      .alloc_stall(stall_alloc),
+      .edit_out   (edit_next),
+      .target_row (edit_target_row),
+      .other_row  (edit_other_row)
   );
-
-  // Sublist allocation, away from the banks of the new row's neighbours
-  logic [BANKS-1:0] avoid_banks;
-
-  always_comb begin
-    avoid_banks = '0;
-    if (!pipe[ST_EDIT].list_empty) begin
-      avoid_banks[pipe[ST_EDIT].ptr_target[BANK_W-1:0]] = 1'b1;
-      if (pipe[ST_EDIT].has_right) begin
-        avoid_banks[pipe[ST_EDIT].ptr_right[BANK_W-1:0]] = 1'b1;
-      end
-    end
-  end
-
-  assign stall_alloc          = edit_need_alloc && !pool_bus.alloc_ready;
-  assign pool_bus.alloc_avoid = avoid_banks;
-  assign pool_bus.alloc_take  = edit_need_alloc && advance;
-
-  // --------------------------------------------------------------------------
-  // Location writes
-  // --------------------------------------------------------------------------
-  logic [1:0] loc_need;
-  logic [1:0] loc_pick;
-  logic [1:0] loc_done_q;
-  logic       free_done_q;
 
   always_ff @(posedge clk) begin
     if (advance) begin
@@ -918,178 +676,82 @@ module nmt_olist
     end
   end
 
-  // One location write per cycle, the pushed entry first
-  always_comb begin
-    loc_need    = {pipe[ST_WRITE].loc_shift_valid, pipe[ST_WRITE].loc_entry_valid} & {2{pipe[ST_WRITE].valid}};
-    loc_pick = '0;
-    loc_wr_en = 1'b0;
-    loc_wr_addr = LOC_ADDR_W'(pipe[ST_WRITE].entry.id);
-    loc_wr_data = pipe[ST_WRITE].loc_entry_ptr;
-    if (loc_need[0] && !loc_done_q[0]) begin
-      loc_pick[0] = 1'b1;
-      loc_wr_en   = 1'b1;
-    end else if (loc_need[1] && !loc_done_q[1]) begin
-      loc_pick[1] = 1'b1;
-      loc_wr_en   = 1'b1;
-      loc_wr_addr = LOC_ADDR_W'(pipe[ST_WRITE].loc_shift_id);
-      loc_wr_data = pipe[ST_WRITE].loc_shift_ptr;
-    end
-    stall_loc_write = (loc_need & ~loc_done_q & ~loc_pick) != '0;
-  end
+  // --------------------------------------------------------------------------
+  // Location writes and frees
+  // --------------------------------------------------------------------------
+  nmt_olist_writes #(
+      .PARENTS  (PARENTS),
+      .POOL_SIZE(POOL_SIZE),
+      .BANKS    (BANKS),
+      .ENTRIES  (ENTRIES),
+      .SLOTS    (SLOTS),
+      .LOC_EN   (LOC_EN),
+      .LOC_DEPTH(LOC_DEPTH),
+      .HELD     (HELD),
+      .PARENT_W (PARENT_W),
+      .TAG_W    (TAG_W),
+      .HEAD_N   (HEAD_N)
+  ) u_writes (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .advance    (advance),
+      .write_op   (pipe[ST_WRITE]),
+      .read_id    (pipe[ST_DESC_READ].entry.id),
+      .loc_wr_en  (loc_wr_en),
+      .loc_wr_addr(loc_wr_addr),
+      .loc_wr_data(loc_wr_data),
+      .loc_known  (loc_known),
+      .loc_stall  (stall_loc_write),
+      .free_valid (pool_bus.free_valid),
+      .free_ptr   (pool_bus.free_ptr)
+  );
 
   assign stall_write = stall_row_write || stall_loc_write;
-
-  // Ids pushed since reset. The location entry of any other id is unknown
-  // and is never read, so EXTRACT of such an id finds no sublist.
-  if (LOC_EN) begin : g_pushed
-    // Bits are kept in words so that the reset is a short loop.
-    localparam int unsigned BIT_W = (LOC_ADDR_W < 6) ? LOC_ADDR_W : 6;
-    localparam int unsigned WORDS = 1 << (LOC_ADDR_W - BIT_W);
-    localparam int unsigned WORD_IDX_W = (WORDS > 1) ? $clog2(WORDS) : 1;
-
-    logic [(1<<BIT_W)-1:0] pushed_q  [WORDS];
-    logic [WORD_IDX_W-1:0] set_word;
-    logic [WORD_IDX_W-1:0] read_word;
-    logic [LOC_ADDR_W-1:0] read_id;
-
-    assign set_word  = WORD_IDX_W'(loc_wr_addr >> BIT_W);
-    assign read_id   = LOC_ADDR_W'(pipe[ST_DESC_READ].entry.id);
-    assign read_word = WORD_IDX_W'(read_id >> BIT_W);
-
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        for (int unsigned word = 0; word < WORDS; word++) begin
-          pushed_q[word] <= '0;
-        end
-      end else if (loc_wr_en && loc_pick[0]) begin
-        pushed_q[set_word][loc_wr_addr[BIT_W-1:0]] <= 1'b1;
-      end
-    end
-
-    assign loc_known = pushed_q[read_word][read_id[BIT_W-1:0]];
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || advance) begin
-      loc_done_q  <= '0;
-      free_done_q <= 1'b0;
-    end else begin
-      loc_done_q  <= loc_done_q | loc_pick;
-      free_done_q <= free_done_q | pool_bus.free_valid;
-    end
-  end
-
-  // One sublist is freed at most per operation
-  always_comb begin
-    pool_bus.free_valid = pipe[ST_WRITE].valid && !free_done_q && (pipe[ST_WRITE].target_freed || pipe[ST_WRITE].other_freed);
-    pool_bus.free_ptr   = pipe[ST_WRITE].target_freed ? pipe[ST_WRITE].ptr_target : pipe[ST_WRITE].other_ptr;
-  end
-
-  // --------------------------------------------------------------------------
-  // Sublist minimum keys
-  // --------------------------------------------------------------------------
-  logic [ENTRIES-1:0] target_live;
-  logic [ENTRIES-1:0] other_live;
-  key_t               target_keys    [ENTRIES];
-  key_t               other_keys     [ENTRIES];
-  key_t               target_min_key;
-  key_t               other_min_key;
-
-  always_comb begin
-    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-      target_live[entry] = CNT_W'(entry) < pipe[ST_WRITE].target_count_new;
-      other_live[entry]  = CNT_W'(entry) < pipe[ST_WRITE].other_count;
-      target_keys[entry] = write_row_q[0][entry].key;
-      other_keys[entry]  = write_row_q[1][entry].key;
-    end
-  end
-
-  // Only the key of a row minimum is needed.
-  /* verilator lint_off PINCONNECTEMPTY */
-  nmt_olist_min_tree #(
-      .N(ENTRIES)
-  ) u_target_tree (
-      .clk      (clk),
-      .en       (advance),
-      .in_valid (target_live),
-      .in_key   (target_keys),
-      .out_valid(),
-      .out_key  (target_min_key),
-      .out_index()
-  );
-
-  nmt_olist_min_tree #(
-      .N(ENTRIES)
-  ) u_other_tree (
-      .clk      (clk),
-      .en       (advance),
-      .in_valid (other_live),
-      .in_key   (other_keys),
-      .out_valid(),
-      .out_key  (other_min_key),
-      .out_index()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // --------------------------------------------------------------------------
   // Descriptor update and response
   // --------------------------------------------------------------------------
-  // The last stage reads only the result fields of the record.
-  /* verilator lint_off UNUSEDSIGNAL */
-  op_t         finish;
-  /* verilator lint_on UNUSEDSIGNAL */
-  slot_index_t finish_slot;
+  logic               finish_valid;
+  logic [TOTAL_W-1:0] total_after;
 
-  assign finish = pipe[ST_FINISH];
-
-  // Earlier operations on the parent may have moved the slots, so the
-  // change is placed by the pointer of its sublist.
-  always_comb begin
-    finish_slot = '0;
-    for (int slot = SLOTS - 1; slot >= 0; slot--) begin
-      if (USED_W'(slot) < finish_desc.used && finish_desc.slot[slot].ptr == finish.ptr_target) begin
-        finish_slot = SLOT_W'(slot);
-      end
-    end
-  end
-
-  nmt_olist_desc_update #(
+  nmt_olist_finish #(
+      .PARENTS  (PARENTS),
       .POOL_SIZE(POOL_SIZE),
+      .BANKS    (BANKS),
       .ENTRIES  (ENTRIES),
       .SLOTS    (SLOTS),
-      .DESC_W   ($bits(desc_t))
-  ) u_desc_update (
-      .desc_in        (finish_desc),
-      .slot           (finish_slot),
-      .insert         (finish.insert),
-      .remove         (finish.remove),
-      .list_empty     (finish.list_empty),
-      .target_count   (finish.target_count_new),
-      .target_freed   (finish.target_freed),
-      .target_min_rank(finish.target_min_rank),
-      .target_min_key (target_min_key),
-      .other_kind     (finish.other_kind),
-      .other_ptr      (finish.other_ptr),
-      .other_count    (finish.other_count),
-      .other_freed    (finish.other_freed),
-      .other_min_rank (finish.other_min_rank),
-      .other_min_key  (other_min_key),
-      .desc_out       (desc_new)
+      .LOC_DEPTH(LOC_DEPTH),
+      .HELD     (HELD),
+      .PARENT_W (PARENT_W),
+      .TAG_W    (TAG_W),
+      .HEAD_N   (HEAD_N)
+  ) u_finish (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .advance     (advance),
+      .write_op    (pipe[ST_WRITE]),
+      .write_rows  (write_row_q),
+      .finish      (pipe[ST_FINISH]),
+      .finish_desc (finish_desc),
+      .desc_new    (desc_new),
+      .held_done   (held_done),
+      .held_update (held_update),
+      .finish_valid(finish_valid),
+      .total_after (total_after),
+      .replay_valid(replay_valid_q),
+      .replay      (replay_q),
+      .rsp_valid   (bus.rsp_valid),
+      .rsp_op      (bus.rsp_op),
+      .rsp_parent  (bus.rsp_parent),
+      .rsp_tag     (bus.rsp_tag),
+      .rsp_status  (bus.rsp_status),
+      .rsp_entry   (bus.rsp_entry),
+      .rsp_key     (bus.rsp_key),
+      .head_valid  (bus.head_valid),
+      .head_parent (bus.head_parent),
+      .head_count  (bus.head_count),
+      .head_entry  (bus.head_entry)
   );
-
-  logic finish_valid;
-  logic finish_respond;
-  logic finish_change;
-
-  // A PUSH_DEQ whose pushed entry goes in by a second pass answers at once,
-  // unless the second pass may change the first entries or the sublists of
-  // the removal; then it answers at the end of the second pass.
-  assign finish_valid = rst_n && finish.valid && advance;
-  assign finish_respond = finish_valid &&
-      ((finish.kind == KIND_INSERT) ? finish.barrier : (!finish.again || !finish.barrier));
-  assign finish_change = finish.insert || finish.remove || finish.swap;
-  assign held_done = finish_valid && !finish.again;
-  assign held_update = finish_valid && finish_change;
 
   always_comb begin
     desc_wr_en   = held_wb;
@@ -1100,59 +762,6 @@ module nmt_olist
       desc_wr_addr = walk_parent_q;
       desc_wr_data = '0;
     end
-  end
-
-  // Second pass of a PUSH_DEQ whose pushed entry lost: insert it now
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      replay_valid_q <= 1'b0;
-    end else if (advance) begin
-      replay_valid_q <= finish.valid && finish.again;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (advance) begin
-      replay_q                 <= '0;
-      replay_q.valid           <= 1'b1;
-      replay_q.kind            <= KIND_INSERT;
-      replay_q.op              <= finish.op;
-      replay_q.parent          <= finish.parent;
-      replay_q.tag             <= finish.tag;
-      replay_q.entry           <= finish.entry;
-      replay_q.key             <= finish.key_eff;
-      replay_q.key_eff         <= finish.key_eff;
-      replay_q.result          <= finish.result;
-      replay_q.head_changed    <= finish.head_changed;
-      replay_q.head            <= finish.head;
-      replay_q.held            <= finish.held;
-      replay_q.barrier         <= finish.barrier;
-      replay_q.mark_push       <= finish.mark_push;
-      replay_q.mark_push_right <= finish.mark_push_right;
-      replay_q.ptr_push        <= finish.ptr_push;
-      replay_q.ptr_push_right  <= finish.ptr_push_right;
-    end
-  end
-
-  // Response and head report
-  logic [TOTAL_W-1:0] total_after;
-
-  assign total_after = finish_change ? desc_new.total : finish_desc.total;
-
-  assign bus.rsp_valid = finish_respond;
-  assign bus.rsp_op = finish.op;
-  assign bus.rsp_parent = finish.parent;
-  assign bus.rsp_tag = finish.tag;
-  assign bus.rsp_status = finish.pend_empty ? OLS_EMPTY : finish.status;
-  assign bus.rsp_entry = (finish.kind == KIND_PUSH) ? finish.entry : finish.result;
-  assign bus.rsp_key = finish.key_eff;
-
-  assign bus.head_valid = finish_respond && finish.status == OLS_OK && finish.head_changed;
-  assign bus.head_parent = finish.parent;
-  assign bus.head_count  = (total_after < TOTAL_W'(HEAD_N)) ? HEAD_CNT_W'(total_after)
-                                                              : HEAD_CNT_W'(HEAD_N);
-  for (genvar head = 0; head < HEAD_N; head++) begin : g_head
-    assign bus.head_entry[head] = finish.head[head];
   end
 
   // --------------------------------------------------------------------------

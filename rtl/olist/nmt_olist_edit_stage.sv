@@ -1,0 +1,199 @@
+// ============================================================================
+// nmt_olist_edit_stage.sv : edit stage control and result record
+// ============================================================================
+module nmt_olist_edit_stage
+  import nmt_pkg::*;
+#(
+    parameter int unsigned PARENTS   = 64,
+    parameter int unsigned POOL_SIZE = 192,
+    parameter int unsigned BANKS     = 4,
+    parameter int unsigned ENTRIES   = 64,
+    parameter int unsigned SLOTS     = 32,
+    parameter bit          LOC_EN    = 1'b1,
+    parameter int unsigned LOC_DEPTH = 4096,
+    parameter int unsigned HELD      = 16,
+    parameter int unsigned PARENT_W  = 10,
+    // The tag width shares its name with the package's tag width.
+    /* verilator lint_off VARHIDDEN */
+    parameter int unsigned TAG_W     = 8,
+    /* verilator lint_on VARHIDDEN */
+    parameter int unsigned HEAD_N    = 1
+) (
+    advance,
+    edit_in,
+    row_left,
+    row_target,
+    row_right,
+    alloc_ready,
+    alloc_ptr,
+    alloc_take,
+    alloc_avoid,
+    alloc_stall,
+    edit_out,
+    target_row,
+    other_row
+);
+
+  // Ports are declared here because their types come from the shared record
+  // definitions, which depend on the parameters.
+  `include "nmt_olist_types.svh"
+
+  input logic advance;
+  input op_t edit_in;
+  input row_t row_left;
+  input row_t row_target;
+  input row_t row_right;
+  input logic alloc_ready;
+  input ptr_t alloc_ptr;
+  output logic alloc_take;
+  output logic [BANKS-1:0] alloc_avoid;
+  output logic alloc_stall;
+  output op_t edit_out;
+  output row_t target_row;
+  output row_t other_row;
+
+  // --------------------------------------------------------------------------
+  // Edit control
+  // --------------------------------------------------------------------------
+  olist_entry_t       removed;
+  count_t             target_count;
+  logic               target_write;
+  logic               target_freed;
+  logic         [1:0] other_kind;
+  count_t             other_count;
+  logic               other_write;
+  logic               other_freed;
+  logic               entry_moved;
+  logic               entry_to_other;
+  logic               shifted_valid;
+  entry_id_t          shifted_id;
+  logic               shifted_to_other;
+  logic               head_changed;
+  olist_entry_t       head             [HEAD_N];
+  logic               insert;
+  logic               remove;
+  logic               swap;
+  logic               entry_wins;
+  logic               need_alloc;
+
+  always_comb begin
+    logic winner_first;
+    winner_first = !edit_in.rank_gt[IDX_W'(edit_in.position)];
+    entry_wins = edit_in.kind == KIND_PUSH_DEQ && edit_in.status == OLS_OK &&
+        (!edit_in.has_winner || (!winner_first && edit_in.entry_eligible));
+    swap = edit_in.valid && edit_in.swap && !entry_wins;
+    remove = edit_in.valid && edit_in.remove && !entry_wins && !edit_in.swap;
+    insert = edit_in.valid && edit_in.insert;
+    need_alloc = insert &&
+        (edit_in.list_empty || (edit_in.count_target == FULL && !edit_in.split_right));
+  end
+
+  nmt_olist_edit #(
+      .ENTRIES(ENTRIES),
+      .HEAD_N (HEAD_N)
+  ) u_edit (
+      .insert          (insert),
+      .remove          (remove),
+      .swap            (swap),
+      .list_empty      (edit_in.list_empty),
+      .entry           (edit_in.entry),
+      .index           (edit_in.position),
+      .insert_index    (edit_in.insert_position),
+      .split_right     (edit_in.split_right),
+      .borrow_left     (edit_in.borrow_left),
+      .borrow_right    (edit_in.borrow_right),
+      .slot_first      (edit_in.slot_first),
+      .slot_second     (edit_in.slot_second),
+      .first_count     (edit_in.first_count),
+      .left_read       (edit_in.read_left),
+      .right_read      (edit_in.read_right),
+      .row_left        (row_left),
+      .row_target      (row_target),
+      .row_right       (row_right),
+      .count_left      (edit_in.count_left),
+      .count_target    (edit_in.count_target),
+      .count_right     (edit_in.count_right),
+      .removed         (removed),
+      .target_row      (target_row),
+      .target_count    (target_count),
+      .target_write    (target_write),
+      .target_freed    (target_freed),
+      .other_kind      (other_kind),
+      .other_row       (other_row),
+      .other_count     (other_count),
+      .other_write     (other_write),
+      .other_freed     (other_freed),
+      .entry_moved     (entry_moved),
+      .entry_to_other  (entry_to_other),
+      .shifted_valid   (shifted_valid),
+      .shifted         (shifted_id),
+      .shifted_to_other(shifted_to_other),
+      .head_changed    (head_changed),
+      .head_entry      (head)
+  );
+
+  // --------------------------------------------------------------------------
+  // Sublist allocation
+  // --------------------------------------------------------------------------
+  // New rows go away from the banks of their neighbours.
+  always_comb begin
+    alloc_avoid = '0;
+    if (!edit_in.list_empty) begin
+      alloc_avoid[edit_in.ptr_target[BANK_W-1:0]] = 1'b1;
+      if (edit_in.has_right) begin
+        alloc_avoid[edit_in.ptr_right[BANK_W-1:0]] = 1'b1;
+      end
+    end
+  end
+
+  assign alloc_stall = need_alloc && !alloc_ready;
+  assign alloc_take  = need_alloc && advance;
+
+  // --------------------------------------------------------------------------
+  // Result record
+  // --------------------------------------------------------------------------
+  always_comb begin
+    op_t op;
+    op = edit_in;
+    if (op.kind != KIND_INSERT) begin
+      op.result = (entry_wins || op.status != OLS_OK) ? op.entry : removed;
+    end
+    op.again = op.kind == KIND_PUSH_DEQ && op.status == OLS_OK && !entry_wins && !op.swap;
+    if (op.kind == KIND_INSERT) begin
+      op.head_changed = op.head_changed || head_changed;
+    end else begin
+      op.head_changed = head_changed;
+    end
+    op.remove           = remove;
+    op.swap             = swap;
+    op.insert           = insert;
+    op.target_count_new = target_count;
+    op.target_write     = target_write;
+    op.target_freed     = target_freed;
+    op.target_min_rank  = target_row[0].rank;
+    op.other_kind       = other_kind;
+    op.other_count      = other_count;
+    op.other_write      = other_write;
+    op.other_freed      = other_freed;
+    op.other_min_rank   = other_row[0].rank;
+    case (other_kind)
+      OTHER_LEFT:  op.other_ptr = op.ptr_left;
+      OTHER_RIGHT: op.other_ptr = op.ptr_right;
+      default:     op.other_ptr = alloc_ptr;
+    endcase
+    op.loc_entry_valid = LOC_EN && entry_moved;
+    op.loc_entry_ptr   = entry_to_other ? op.other_ptr : op.ptr_target;
+    op.loc_shift_valid = LOC_EN && shifted_valid;
+    op.loc_shift_id    = shifted_id;
+    op.loc_shift_ptr   = shifted_to_other ? op.other_ptr : op.ptr_target;
+    // A second pass that inserts beyond the first entries keeps the head
+    // found by the first pass.
+    if (op.kind != KIND_INSERT || head_changed) begin
+      for (int unsigned index = 0; index < HEAD_N; index++) begin
+        op.head[index] = head[index];
+      end
+    end
+    edit_out = op;
+  end
+
+endmodule
