@@ -524,7 +524,8 @@ No free sublist for a split or a new sublist    P             perf_bank_stall
 
 The RTL implements the ports and the behaviour of sections 3 and 4 with a
 first step of the pipeline of section 6: held descriptors updated in place,
-dirty sublists, and a single compare lane. Its stages differ from those of
+dirty sublists, a single compare lane and the lower bound on the minimum key
+of dirty sublists. Its stages differ from those of
 section 6.1. The summary compare (cycle 2) and the plan (cycle 8) are six
 cycles apart, because the clamp still takes a pipelined minimum tree over
 the descriptor, and a response leaves in cycle 19. An idle engine accepts a
@@ -552,8 +553,13 @@ waits when any of the following holds:
 
 * its target, or a neighbour that a borrow or spill of it would use, is
   dirty;
-* for DEQ and PUSH_DEQ, a sublist before the first eligible one is dirty,
-  or no clean sublist is eligible and any sublist is dirty (the clamp);
+* for DEQ and PUSH_DEQ, a sublist before the first eligible one is dirty
+  and an older operation in flight pushes an entry whose key precedes or
+  equals the request key;
+* for DEQ and PUSH_DEQ with no eligible sublist (the clamp and the pending
+  set), a sublist is dirty and either the sublist holding the smallest stale
+  minimum key is dirty or an older operation in flight pushes an entry whose
+  key precedes or equals the clamped key;
 * for a push, the sublist after its target is dirty;
 * its target is one of the first two sublists and the other one is dirty
   (head reports);
@@ -564,11 +570,23 @@ waits when any of the following holds:
 * an older PUSH_DEQ's second pass may change the first entries or the
   sublists of its removal.
 
+The two checks on dirty sublists use the lower bound of section 6.6. A
+removal only raises the minimum key of a sublist and entries move only
+between neighbours, so the stale minimum key of a dirty sublist bounds its
+present one from below unless an older operation pushes a smaller key. The
+pushes of the operations that were past their plan stage in the summary
+stage are kept with the operation as two bits, one for a push under the
+request key and one for any push, because the clamp only moves the key
+later.
+
 A waiting operation cannot keep its summary vectors over the six cycles to
 its plan stage, so it does not hold there. It and the younger operations on
 its parent in the front stages are sent back to issue, oldest first, from a
-table of the 16 operations that have not passed the plan stage, and
-operations on other parents go on. Each cycle of such a wait raises
+table of the 16 operations that have not passed the plan stage. They issue
+again in the cycle in which the youngest older operation on the parent
+reaches the last stage, because a summary made earlier would not see that
+operation's changes and would meet the same wait. Requests on other parents
+issue in the meantime. Each cycle of such a wait raises
 ``perf_hazard_stall``. A PUSH_DEQ whose entry goes in by a second pass
 answers at the end of the first pass unless later operations wait for the
 second pass, and then it answers at its end.
@@ -610,10 +628,15 @@ PUSH_DEQ in one pass (6.4)         Not built. The second pass remains
 Freed sublist hold (6.5)           Not built. A sublist is freed at its
                                    write, which is safe because a dirty
                                    sublist is never a lane.
-Kept minimums and clamp in the     Not built. The clamp uses a pipelined
-same pass (6.6)                    minimum tree and waits while any sublist
-                                   of the parent is dirty. The pending set
-                                   of section 4.2 is built.
+Kept minimums and clamp in the     Partly built. The lower bound of dirty
+same pass (6.6)                    sublists by stale minimums and pushed
+                                   keys is built, so a clamp waits only when
+                                   the sublist of the smallest stale minimum
+                                   is dirty or an older operation pushes
+                                   under the clamped key. There is no kept
+                                   set, and the clamp uses a pipelined
+                                   minimum tree. The pending set of section
+                                   4.2 is built.
 Sorted key arrays (5)              Not built. The minimum key of an edited
                                    row comes from a six-stage tree after the
                                    write, and rows are 4,096 bits.
@@ -629,21 +652,29 @@ Parameters ``LANES`` and ``KEPT``  Not present.
 7.3 Measured rate
 -----------------
 
-make rate-olist gives the figures in the following table, for the engine
-that serializes each parent (before) and for the present RTL (after). The
-counters are totals over the 8,000 operations of each stream.
+make rate-olist gives the figures in the following table for the engine
+that serializes each parent, for the engine with held descriptors and one
+clean lane, and for the present RTL, which adds the stale-minimum bound and
+the hold of operations sent back to issue. The counters are totals over the
+8,000 operations of each stream.
 
-=================== ====== ====== ====== ================= =============
-Stream              Target Before After  perf_hazard_stall perf_replay
-                                         (before, after)   (both)
-=================== ====== ====== ====== ================= =============
-One parent, mixed   0.5    0.031  0.031  248,714; 247,471  4,125
-One parent, clamp   0.5    0.048  0.048  159,980; 159,934  0
-64 parents          1.0    0.383  0.614  12,907; 6,654     0
-=================== ====== ====== ====== ================= =============
+=================== ====== ========== =========== ======= ================= ===========
+Stream              Target Serialized One lane    Present perf_hazard_stall perf_replay
+                                                          (one lane,
+                                                          present)
+=================== ====== ========== =========== ======= ================= ===========
+One parent, mixed   0.5    0.031      0.031       0.032   247,471; 247,497  4,125
+One parent, clamp   0.5    0.048      0.048       0.050   159,934; 159,958  0
+64 parents          1.0    0.383      0.614       0.631   6,654; 6,241      0
+=================== ====== ========== =========== ======= ================= ===========
 
-The one-parent streams do not gain, because almost every decision there
-has its winner in, or after, a sublist that the decision before it is still
-changing (its winner's sublist, its push sublist or a spill target), and a
-clamped decision waits while any sublist is dirty. They need the forwarded rows and the kept minimums of
-section 6.
+The one-parent streams still gain little. In the mixed stream half of the
+decisions are PUSH_DEQs whose pushed entry lands in another sublist than the
+winner, so a second pass follows (``perf_replay``), and the next decision on
+the parent waits for the sublists that the second pass marks. In the
+clamp-heavy stream half of the pushes carry a new smallest key, and a
+clamped decision that follows such a push, or a removal from the sublist
+holding the smallest key, still waits. In both, each operation waits until the one before it
+has updated the held entry in its last stage, about 20 cycles per
+operation. They need the forwarded rows, PUSH_DEQ in one pass and the kept
+minimums of section 6.

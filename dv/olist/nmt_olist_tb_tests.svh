@@ -817,6 +817,79 @@
   endtask
 
   // --------------------------------------------------------------------------
+  // Decisions one slot behind an edit of their sublists
+  // --------------------------------------------------------------------------
+  // Three or four sublists with late keys and a few early ones. A decision
+  // edits a sublist and the next one, in the following cycle, has its
+  // candidate in that sublist, or after it, or takes the smallest key while
+  // the sublists around it are dirty.
+  task automatic test_behind(input int rounds);
+    int p;
+    int count;
+    int late;
+    int early;
+    int keys[$];
+    back_to_back();
+    for (int round = 0; round < rounds; round++) begin
+      p = round % int'(PARENTS);
+      count = 3 * ENTRIES + int'(rnd(ENTRIES));
+      late = base[p] + 1000;
+      early = base[p] + 10;
+      keys.delete();
+      for (int i = 0; i < count; i++) keys.push_back(late + int'(rnd(100)));
+      keys[2*ENTRIES+1] = early;
+      keys[2*ENTRIES+2] = early + 1;
+      fill_ascending(DEC, p, count, keys);
+      wait_quiet();
+
+      case (round % 5)
+        0: begin
+          // Both take from the first sublist
+          put(DEC, make_request(OL_DEQ, p, 0, late + 200));
+          put(DEC, make_request(OL_DEQ, p, 0, late + 200));
+          put(DEC, make_request(OL_DEQ_HEAD, p, 0, 0));
+          put(DEC, make_request(OL_DEQ, p, 0, late + 200));
+        end
+        1: begin
+          // A late push and removal in front, then a decision whose first
+          // eligible sublist lies behind the edited ones
+          put_push(DEC, OL_PUSH_DEQ, p, rank_inside(p, 0), late + 150, late + 200);
+          put(DEC, make_request(OL_DEQ, p, 0, early + 5));
+          put_push(DEC, OL_PUSH_DEQ, p, rank_inside(p, 1), late + 150, late + 200);
+          put(DEC, make_request(OL_DEQ, p, 0, early + 5));
+        end
+        2: begin
+          // The push is early, so the decision behind it must take it
+          put_push(DEC, OL_PUSH_DEQ, p, rank_inside(p, 1), early - 5, late + 200);
+          put(DEC, make_request(OL_DEQ, p, 0, early + 5));
+          put_push(DEC, OL_PUSH, p, rank_inside(p, 0), early - 6, 0);
+          put(DEC, make_request(OL_DEQ, p, 0, early - 2));
+        end
+        3: begin
+          // Clamped decisions back to back, the second after a removal from
+          // the sublist holding the smallest key
+          put(DEC, make_request(OL_DEQ, p, 0, base[p]));
+          put(DEC, make_request(OL_DEQ, p, 0, base[p]));
+          put_push(DEC, OL_PUSH_DEQ, p, rank_inside(p, 2), early + 2, base[p]);
+          put(DEC, make_request(OL_DEQ, p, 0, base[p]));
+        end
+        default: begin
+          // A clamped decision behind a push under the smallest key, and
+          // one behind an extract next to the sublist of the smallest key
+          put_push(DEC, OL_PUSH, p, rank_inside(p, 0), base[p] + 2, 0);
+          put(DEC, make_request(OL_DEQ, p, 0, base[p]));
+          put(DEC, make_request(OL_EXTRACT, p, id_at(p, ENTRIES + rnd(ENTRIES)), 0));
+          put(DEC, make_request(OL_DEQ, p, 0, base[p]));
+          put(DEC, make_request(OL_DEQ, p, 0, base[p]));
+        end
+      endcase
+      put(DEC, make_request(OL_DEQ, p, 0, late + 200));
+      wait_quiet();
+      empty_parent(p);
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
   // Pushed entry after a split
   // --------------------------------------------------------------------------
   // Chain W (full), X (full), Y (tail). Decision A pushes e into X, which
@@ -1120,6 +1193,7 @@
       "split-borrow": test_split_borrow(count);
       "pushed-split": test_pushed_split(count);
       "freed":        test_freed(count);
+      "behind":       test_behind(count);
       "clamp-round":  test_clamp_round(count);
       "clamp-dirty":  test_clamp_dirty(count);
       "small":        test_small(count);
@@ -1128,6 +1202,7 @@
         test_split_borrow(count / 10);
         test_pushed_split(count / 10);
         test_freed(count / 10);
+        test_behind(count / 10);
         test_alternate(count);
         test_clamp_round(count);
         test_clamp_dirty(count);

@@ -75,7 +75,12 @@ OLIST_TESTS := \
   small-one:small:small:small-one-teak:+ops=20000+parents=1 \
   small-many:small:small:small-many-yew:+ops=30000+parents=4 \
   small-pending:small:small:small-pending-ash:+ops=20000+parents=2+pending=30 \
-  narrow-directed:narrow:directed:narrow-directed-hazel:+ops=400
+  narrow-directed:narrow:directed:narrow-directed-hazel:+ops=400 \
+  narrow-behind:narrow:behind:narrow-behind-alder:+ops=60 \
+  narrow-split-borrow:narrow:split-borrow:narrow-split-borrow-beech:+ops=36 \
+  narrow-pushed-split:narrow:pushed-split:narrow-pushed-split-cherry:+ops=24 \
+  narrow-clamp-dirty:narrow:clamp-dirty:narrow-clamp-dirty-damson:+ops=1500 \
+  behind:reduced:behind:behind-elder:+ops=10
 
 olist_word = $(word $(2),$(subst :, ,$(1)))
 

@@ -125,8 +125,6 @@ module nmt_olist
   logic                   replay_valid_q;
   op_t                    replay_q;
   logic                   issue_new;
-  logic                   issue_hist;
-  logic                   issue_replay;
 
   nmt_olist_accept #(
       .PARENTS  (PARENTS),
@@ -239,100 +237,45 @@ module nmt_olist
   // --------------------------------------------------------------------------
   // Issue
   // --------------------------------------------------------------------------
-  // Operations that have not passed the plan stage are kept by age. A hazard
-  // in the plan stage sends the operation and the younger ones of its parent
-  // in the front stages back to issue, oldest first, while the others go on.
-  // Second passes are not kept, because they never wait.
-  logic                   order_room;
-  logic [     HIST_W-1:0] order_add_slot;
-  logic                   order_pending;
-  logic [     HIST_W-1:0] order_pending_slot;
-  logic [$bits(op_t)-1:0] order_pending_record;
-  logic                   plan_pass;
-  logic [       HIST-1:0] retry;
+  logic issue_wait;
 
-  assign squash = advance && plan_hazard;
-  assign plan_pass = advance && !plan_hazard && pipe[ST_PLAN].valid &&
-      pipe[ST_PLAN].kind != KIND_INSERT;
-
-  always_comb begin
-    retry = '0;
-    if (squash) begin
-      retry[pipe[ST_PLAN].order_slot] = 1'b1;
-      for (int unsigned stage = 0; stage < ST_PLAN; stage++) begin
-        if (pipe[stage].valid && pipe[stage].kind != KIND_INSERT &&
-            pipe[stage].held == pipe[ST_PLAN].held) begin
-          retry[pipe[stage].order_slot] = 1'b1;
-        end
-      end
-    end
-  end
-
-  // An EXTRACT that has not passed the plan stage may still read the
-  // location of its id, so a later push of that id onto another parent
-  // waits for it.
-  logic id_wait;
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  always_comb begin
-    op_t record;
-    id_wait = 1'b0;
-    for (int unsigned index = 0; index < HIST; index++) begin
-      record = op_t'(order_records[index]);
-      if (order_used[index] && record.kind == KIND_EXTRACT &&
-          record.entry.id == req_head.entry.id &&
-          (req_head.kind == KIND_PUSH || req_head.kind == KIND_PUSH_DEQ)) begin
-        id_wait = 1'b1;
-      end
-    end
-  end
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign issue_replay = advance && replay_valid_q;
-  assign issue_hist = advance && !squash && !replay_valid_q && order_pending;
-  assign issue_new    = advance && !squash && !replay_valid_q && !order_pending &&
-      req_queued && order_room && (held_hit || held_free) && !id_wait;
-
-  nmt_olist_order #(
-      .DEPTH(HIST),
-      .WIDTH($bits(op_t))
-  ) u_order (
+  nmt_olist_issue #(
+      .PARENTS  (PARENTS),
+      .POOL_SIZE(POOL_SIZE),
+      .BANKS    (BANKS),
+      .ENTRIES  (ENTRIES),
+      .SLOTS    (SLOTS),
+      .LOC_DEPTH(LOC_DEPTH),
+      .HELD     (HELD),
+      .PARENT_W (PARENT_W),
+      .TAG_W    (TAG_W),
+      .HEAD_N   (HEAD_N)
+  ) u_issue (
       .clk           (clk),
       .rst_n         (rst_n),
-      .add           (issue_new),
-      .add_record    (issue_op),
-      .room          (order_room),
-      .add_slot      (order_add_slot),
-      .pending       (order_pending),
-      .pending_slot  (order_pending_slot),
-      .pending_record(order_pending_record),
-      .reissue       (issue_hist),
-      .pass          (plan_pass),
-      .pass_slot     (pipe[ST_PLAN].order_slot),
-      .retry         (retry),
-      .used          (order_used),
-      .records       (order_records)
+      .advance       (advance),
+      .plan_hazard   (plan_hazard),
+      .pipe          (pipe),
+      .replay_valid_q(replay_valid_q),
+      .replay_q      (replay_q),
+      .req_queued    (req_queued),
+      .req_head      (req_head),
+      .held_hit      (held_hit),
+      .held_free     (held_free),
+      .take_index    (take_index),
+      .squash        (squash),
+      .issue_new     (issue_new),
+      .issue_op      (issue_op),
+      .issue_wait    (issue_wait),
+      .order_used    (order_used),
+      .order_records (order_records)
   );
-
-  always_comb begin
-    if (replay_valid_q) begin
-      issue_op = replay_q;
-    end else if (order_pending) begin
-      issue_op            = op_t'(order_pending_record);
-      issue_op.order_slot = order_pending_slot;
-    end else begin
-      issue_op            = req_head;
-      issue_op.held       = take_index;
-      issue_op.order_slot = order_add_slot;
-    end
-    issue_op.valid = issue_replay || issue_hist || issue_new;
-  end
 
   // A request waits while earlier operations are issued again, while its
   // parent has no entry, or while the plan stage drops the front stages.
   assign bus.perf_hazard_stall = rst_n && init_done_q && (squash ||
       ((bus.dec_valid || bus.mnt_valid) && !take_dec && !take_mnt) ||
-      (advance && !issue_op.valid && (order_pending || req_queued)));
+      issue_wait);
 
   // --------------------------------------------------------------------------
   // Pipeline registers
@@ -439,22 +382,13 @@ module nmt_olist
   // --------------------------------------------------------------------------
   // Summary and row compare stages
   // --------------------------------------------------------------------------
-  // An operation needs at most one neighbour row unless the head report
-  // spans the left sublist, so lists with one head entry read two rows.
-  localparam int unsigned ROW_READS = (HEAD_N > 1) ? 3 : 2;
-  localparam int unsigned ROW_LEFT = 0;
-  localparam int unsigned ROW_TARGET = 1;
-  localparam int unsigned ROW_RIGHT = (ROW_READS == 3) ? 2 : ROW_LEFT;
-
   op_t  summary_next;
   op_t  encode_next;
   op_t  choose_next;
   op_t  plan_next;
   op_t  compare_next;
   op_t  encode_row_next;
-  row_t land_rows       [ROW_READS];
-  row_t enc_rows_q      [ROW_READS];
-  row_t edit_rows_q     [ROW_READS];
+  row_t compare_row;
 
   nmt_olist_stages #(
       .PARENTS  (PARENTS),
@@ -483,7 +417,7 @@ module nmt_olist
       .plan_desc     (desc_q[ST_PLAN-ST_SUMMARY]),
       .plan_out      (plan_next),
       .compare_in    (pipe[ST_ROW_CMP]),
-      .compare_row   (land_rows[ROW_TARGET]),
+      .compare_row   (compare_row),
       .compare_out   (compare_next),
       .encode_row_in (pipe[ST_ROW_ENC]),
       .encode_row_out(encode_row_next)
@@ -492,6 +426,8 @@ module nmt_olist
   // Same-parent hazards
   logic [SLOTS-1:0] dirty_early;
   logic             older_early;
+  logic             push_early;
+  logic             push_any_early;
   logic             loc_risk;
 
   nmt_olist_hazard #(
@@ -513,6 +449,8 @@ module nmt_olist
       .plan_desc   (desc_q[ST_PLAN-ST_SUMMARY]),
       .dirty_early (dirty_early),
       .older_early (older_early),
+      .push_early  (push_early),
+      .push_any    (push_any_early),
       .plan_hazard (plan_hazard),
       .loc_risk    (loc_risk)
   );
@@ -525,118 +463,66 @@ module nmt_olist
     for (int unsigned stage = 0; stage < STAGES; stage++) begin
       next_op[stage] = pipe[stage];
     end
-    next_op[ST_DESC_READ].loc_known = loc_known;
-    next_op[ST_DESC_READ].loc_risk  = loc_risk;
-    next_op[ST_SUMMARY]             = summary_next;
-    next_op[ST_SUMMARY].dirty_early = dirty_early;
-    next_op[ST_SUMMARY].older_early = older_early;
-    next_op[ST_ENCODE]              = encode_next;
-    next_op[ST_CHOOSE]              = choose_next;
-    next_op[ST_PLAN]                = plan_next;
-    next_op[ST_ROW_CMP]             = compare_next;
-    next_op[ST_ROW_ENC]             = encode_row_next;
-    next_op[ST_EDIT]                = edit_next;
+    next_op[ST_DESC_READ].loc_known    = loc_known;
+    next_op[ST_DESC_READ].loc_risk     = loc_risk;
+    next_op[ST_SUMMARY]                = summary_next;
+    next_op[ST_SUMMARY].dirty_early    = dirty_early;
+    next_op[ST_SUMMARY].older_early    = older_early;
+    next_op[ST_SUMMARY].push_early     = push_early;
+    next_op[ST_SUMMARY].push_any_early = push_any_early;
+    next_op[ST_ENCODE]                 = encode_next;
+    next_op[ST_CHOOSE]                 = choose_next;
+    next_op[ST_PLAN]                   = plan_next;
+    next_op[ST_ROW_CMP]                = compare_next;
+    next_op[ST_ROW_ENC]                = encode_row_next;
+    next_op[ST_EDIT]                   = edit_next;
   end
 
   // --------------------------------------------------------------------------
   // Sublist rows
   // --------------------------------------------------------------------------
-  logic [     BANKS-1:0] bank_rd_en;
-  logic [ROW_ADDR_W-1:0] bank_rd_addr[BANKS];
-  row_t                  bank_rd_data[BANKS];
   logic [     BANKS-1:0] bank_wr_en;
-  logic [ROW_ADDR_W-1:0] bank_wr_addr[BANKS];
-  row_t                  bank_wr_data[BANKS];
+  logic [ROW_ADDR_W-1:0] bank_wr_addr    [BANKS];
+  row_t                  bank_wr_data    [BANKS];
+  row_t                  edit_left;
+  row_t                  edit_target;
+  row_t                  edit_right;
+  row_t                  write_rows      [    2];
+  logic                  stall_row_write;
+  logic                  stall_loc_write;
 
-  // Every RAM port is gated by reset, because the pipeline flops that drive
-  // them hold no value until the first reset edge has cleared them.
-  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
-    nmt_ram_1r1w #(
-        .WIDTH($bits(row_t)),
-        .DEPTH(ROW_DEPTH)
-    ) u_rows (
-        .clk    (clk),
-        .rd_en  (bank_rd_en[bank] && rst_n),
-        .rd_addr(bank_rd_addr[bank]),
-        .rd_data(bank_rd_data[bank]),
-        .wr_en  (bank_wr_en[bank] && rst_n),
-        .wr_addr(bank_wr_addr[bank]),
-        .wr_data(bank_wr_data[bank])
-    );
-  end
-
-  // --------------------------------------------------------------------------
-  // Row scheduling
-  // --------------------------------------------------------------------------
-  ptr_t                 read_ptr        [ROW_READS];
-  ptr_t                 land_ptr        [ROW_READS];
-  logic [ROW_READS-1:0] read_need;
-  row_t                 write_row_q     [        2];
-  ptr_t                 write_ptr       [        2];
-  logic [          1:0] write_need;
-  logic                 stall_row_write;
-  logic                 stall_loc_write;
-
-  always_comb begin
-    read_ptr[ROW_TARGET]  = pipe[ST_ROW_READ].ptr_target;
-    land_ptr[ROW_TARGET]  = pipe[ST_ROW_LAND].ptr_target;
-    read_need[ROW_TARGET] = pipe[ST_ROW_READ].valid && pipe[ST_ROW_READ].read_target;
-    if (ROW_READS == 3) begin
-      read_ptr[ROW_LEFT]   = pipe[ST_ROW_READ].ptr_left;
-      read_ptr[ROW_RIGHT]  = pipe[ST_ROW_READ].ptr_right;
-      land_ptr[ROW_LEFT]   = pipe[ST_ROW_LAND].ptr_left;
-      land_ptr[ROW_RIGHT]  = pipe[ST_ROW_LAND].ptr_right;
-      read_need[ROW_LEFT]  = pipe[ST_ROW_READ].valid && pipe[ST_ROW_READ].read_left;
-      read_need[ROW_RIGHT] = pipe[ST_ROW_READ].valid && pipe[ST_ROW_READ].read_right;
-    end else begin
-      // One neighbour row serves as the left or the right one.
-      read_ptr[ROW_LEFT]  = pipe[ST_ROW_READ].read_left ? pipe[ST_ROW_READ].ptr_left : pipe[ST_ROW_READ].ptr_right;
-      land_ptr[ROW_LEFT]  = pipe[ST_ROW_LAND].read_left ? pipe[ST_ROW_LAND].ptr_left : pipe[ST_ROW_LAND].ptr_right;
-      read_need[ROW_LEFT] = pipe[ST_ROW_READ].valid && (pipe[ST_ROW_READ].read_left || pipe[ST_ROW_READ].read_right);
-    end
-  end
-
-  assign write_ptr[0] = pipe[ST_WRITE].ptr_target;
-  assign write_ptr[1] = pipe[ST_WRITE].other_ptr;
-  assign write_need   = {pipe[ST_WRITE].other_write, pipe[ST_WRITE].target_write} &
-      {2{pipe[ST_WRITE].valid}};
-
-  nmt_olist_rows #(
-      .ENTRIES   (ENTRIES),
-      .BANKS     (BANKS),
-      .PTR_W     (PTR_W),
-      .ROW_ADDR_W(ROW_ADDR_W),
-      .READS     (ROW_READS)
-  ) u_rows (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .advance     (advance),
-      .advance_q   (advance_q),
-      .read_need   (read_need),
-      .read_ptr    (read_ptr),
-      .land_ptr    (land_ptr),
-      .land_rows   (land_rows),
-      .read_stall  (stall_row_read),
-      .write_need  (write_need),
-      .write_ptr   (write_ptr),
-      .write_rows  (write_row_q),
-      .write_stall (stall_row_write),
-      .bank_rd_en  (bank_rd_en),
-      .bank_rd_addr(bank_rd_addr),
-      .bank_rd_data(bank_rd_data),
-      .bank_wr_en  (bank_wr_en),
-      .bank_wr_addr(bank_wr_addr),
-      .bank_wr_data(bank_wr_data)
+  nmt_olist_row_path #(
+      .PARENTS  (PARENTS),
+      .POOL_SIZE(POOL_SIZE),
+      .BANKS    (BANKS),
+      .ENTRIES  (ENTRIES),
+      .SLOTS    (SLOTS),
+      .LOC_DEPTH(LOC_DEPTH),
+      .HELD     (HELD),
+      .PARENT_W (PARENT_W),
+      .TAG_W    (TAG_W),
+      .HEAD_N   (HEAD_N)
+  ) u_row_path (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .advance      (advance),
+      .advance_q    (advance_q),
+      .read_op      (pipe[ST_ROW_READ]),
+      .land_op      (pipe[ST_ROW_LAND]),
+      .write_op     (pipe[ST_WRITE]),
+      .edited_target(edit_target_row),
+      .edited_other (edit_other_row),
+      .compare_row  (compare_row),
+      .edit_left    (edit_left),
+      .edit_target  (edit_target),
+      .edit_right   (edit_right),
+      .write_rows   (write_rows),
+      .read_stall   (stall_row_read),
+      .write_stall  (stall_row_write),
+      .bank_wr_en   (bank_wr_en),
+      .bank_wr_addr (bank_wr_addr),
+      .bank_wr_data (bank_wr_data)
   );
-
-  always_ff @(posedge clk) begin
-    if (advance) begin
-      for (int unsigned row = 0; row < ROW_READS; row++) begin
-        enc_rows_q[row]  <= land_rows[row];
-        edit_rows_q[row] <= enc_rows_q[row];
-      end
-    end
-  end
 
   // --------------------------------------------------------------------------
   // Edit
@@ -656,9 +542,9 @@ module nmt_olist
   ) u_edit_stage (
       .advance    (advance),
       .edit_in    (pipe[ST_EDIT]),
-      .row_left   (edit_rows_q[ROW_LEFT]),
-      .row_target (edit_rows_q[ROW_TARGET]),
-      .row_right  (edit_rows_q[ROW_RIGHT]),
+      .row_left   (edit_left),
+      .row_target (edit_target),
+      .row_right  (edit_right),
       .alloc_ready(pool_bus.alloc_ready),
       .alloc_ptr  (pool_bus.alloc_ptr),
       .alloc_take (pool_bus.alloc_take),
@@ -668,13 +554,6 @@ module nmt_olist
       .target_row (edit_target_row),
       .other_row  (edit_other_row)
   );
-
-  always_ff @(posedge clk) begin
-    if (advance) begin
-      write_row_q[0] <= edit_target_row;
-      write_row_q[1] <= edit_other_row;
-    end
-  end
 
   // --------------------------------------------------------------------------
   // Location writes and frees
@@ -730,7 +609,7 @@ module nmt_olist
       .rst_n       (rst_n),
       .advance     (advance),
       .write_op    (pipe[ST_WRITE]),
-      .write_rows  (write_row_q),
+      .write_rows  (write_rows),
       .finish      (pipe[ST_FINISH]),
       .finish_desc (finish_desc),
       .desc_new    (desc_new),

@@ -25,6 +25,8 @@ module nmt_olist_hazard
     plan_desc,
     dirty_early,
     older_early,
+    push_early,
+    push_any,
     plan_hazard,
     loc_risk
 );
@@ -42,6 +44,8 @@ module nmt_olist_hazard
   input desc_t plan_desc;
   output logic [SLOTS-1:0] dirty_early;
   output logic older_early;
+  output logic push_early;
+  output logic push_any;
   output logic plan_hazard;
   output logic loc_risk;
 
@@ -80,6 +84,17 @@ module nmt_olist_hazard
       end
     end
     return hit;
+  endfunction
+
+  // A removal only raises the minimum key of a sublist, and entries move
+  // only between neighbours, so a dirty sublist can gain an entry under a
+  // key only from an entry pushed under that key.
+  function automatic logic pushes(input op_t op);
+    return op.kind == KIND_PUSH || op.kind == KIND_PUSH_DEQ || op.kind == KIND_INSERT;
+  endfunction
+
+  function automatic logic pushes_under(input op_t op, input key_t key);
+    return pushes(op) && key_le(op.entry.key, key);
   endfunction
 
   // Older operations: every stage from row read on, the waiting second
@@ -133,6 +148,16 @@ module nmt_olist_hazard
   // --------------------------------------------------------------------------
   always_comb begin
     older_early = early_source != '0;
+    push_early  = 1'b0;
+    push_any    = 1'b0;
+    for (int unsigned stage = 0; stage < STAGES; stage++) begin
+      if (early_source[stage] && pushes_under(pipe[stage], pipe[ST_SUMMARY].key)) begin
+        push_early = 1'b1;
+      end
+      if (early_source[stage] && pushes(pipe[stage])) begin
+        push_any = 1'b1;
+      end
+    end
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
       dirty_early[slot] = 1'b0;
       for (int unsigned source = 0; source < SOURCES; source++) begin
@@ -152,12 +177,23 @@ module nmt_olist_hazard
   logic [SLOTS-1:0] dirty;
   logic             older;
   logic             barrier;
+  logic             push_risk;
 
   always_comb begin
     op_t plan_op;
-    plan_op = pipe[ST_PLAN];
-    older   = plan_op.older_early || plan_source != '0;
-    barrier = (plan_source & source_barrier) != '0;
+    plan_op   = pipe[ST_PLAN];
+    older     = plan_op.older_early || plan_source != '0;
+    barrier   = (plan_source & source_barrier) != '0;
+    // The early check used the request key, which a clamp only moves later.
+    push_risk = plan_op.push_early || (plan_op.push_any_early && plan_op.key_eff != plan_op.key);
+    for (int unsigned stage = 0; stage < STAGES; stage++) begin
+      if (plan_source[stage] && pushes_under(pipe[stage], plan_op.key_eff)) begin
+        push_risk = 1'b1;
+      end
+    end
+    if (plan_source[STAGES] && pushes_under(replay, plan_op.key_eff)) begin
+      push_risk = 1'b1;
+    end
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
       dirty[slot] = plan_op.dirty_early[slot];
       for (int unsigned source = 0; source < SOURCES; source++) begin
@@ -222,9 +258,15 @@ module nmt_olist_hazard
       hazard = 1'b1;
     end
 
-    // A decision with no clean eligible sublist depends on every minimum.
+    // A decision with no eligible sublist depends on every minimum. Dirty
+    // sublists keep their stale minimum as a lower bound unless an older
+    // operation pushes under the clamped key, so only the sublist holding
+    // the smallest stale minimum must be clean.
     if ((op.kind == KIND_DEQ || op.kind == KIND_PUSH_DEQ || op.pend_empty) &&
-        !op.any_eligible && dirty != '0) begin
+        !op.any_eligible && dirty != '0 &&
+        (push_risk || slot_dirty(
+            dirty, int'(op.clamp_slot)
+        ))) begin
       hazard = 1'b1;
     end
 
@@ -235,9 +277,13 @@ module nmt_olist_hazard
           head_zone = op.slot <= SLOT_W'(1);
         end
         KIND_DEQ, KIND_PUSH_DEQ: begin
+          // Sublists before the first eligible one stay ineligible unless
+          // an older operation pushes under the key.
           if (op.any_eligible) begin
-            hazard = hazard || before_dirty(dirty, int'(op.eligible_slot)) ||
+            hazard = hazard || (push_risk && before_dirty(dirty, int'(op.eligible_slot))) ||
                 target_dirty(dirty, plan_desc, int'(op.eligible_slot));
+          end else if (op.has_winner) begin
+            hazard = hazard || target_dirty(dirty, plan_desc, int'(op.slot));
           end
           head_zone = op.slot <= SLOT_W'(1);
           if (op.kind == KIND_PUSH_DEQ) begin

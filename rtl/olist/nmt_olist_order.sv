@@ -25,8 +25,9 @@ module nmt_olist_order #(
     input logic [$clog2(DEPTH)-1:0] pass_slot,
     input logic [        DEPTH-1:0] retry,
 
-    // Entries in use
+    // Entries in use and entries waiting to issue again
     output logic [DEPTH-1:0] used,
+    output logic [DEPTH-1:0] waiting,
     output logic [WIDTH-1:0] records[DEPTH]
 );
 
@@ -99,7 +100,8 @@ module nmt_olist_order #(
     end
   end
 
-  assign used = valid_q;
+  assign used    = valid_q;
+  assign waiting = wait_q;
 
   for (genvar slot = 0; slot < DEPTH; slot++) begin : g_records
     assign records[slot] = record_q[slot];

@@ -167,6 +167,7 @@ module nmt_olist_stages
       op.has_winner       = 1'b0;
       op.swap             = 1'b0;
       op.slot             = '0;
+      op.clamp_slot       = tree_index;
       case (op.kind)
         KIND_PUSH, KIND_INSERT: begin
           op.slot = op.push_slot;

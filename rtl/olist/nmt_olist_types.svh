@@ -105,6 +105,8 @@ typedef struct packed {
   logic                      loc_risk;
   logic                      older_early;
   logic [SLOTS-1:0]          dirty_early;
+  logic                      push_early;
+  logic                      push_any_early;
   logic                      barrier;
   logic                      mark_push;
   logic                      mark_push_right;
@@ -127,6 +129,7 @@ typedef struct packed {
   logic                      has_winner;
   logic                      swap;
   slot_index_t               slot;
+  slot_index_t               clamp_slot;
   // Plan
   logic                      insert;
   logic                      remove;

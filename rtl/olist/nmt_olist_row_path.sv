@@ -1,0 +1,184 @@
+// ============================================================================
+// nmt_olist_row_path.sv : sublist row banks, reads, writes and row registers
+// ============================================================================
+module nmt_olist_row_path
+  import nmt_pkg::*;
+#(
+    parameter int unsigned PARENTS   = 64,
+    parameter int unsigned POOL_SIZE = 192,
+    parameter int unsigned BANKS     = 4,
+    parameter int unsigned ENTRIES   = 64,
+    parameter int unsigned SLOTS     = 32,
+    parameter int unsigned LOC_DEPTH = 4096,
+    parameter int unsigned HELD      = 16,
+    parameter int unsigned PARENT_W  = 10,
+    // The tag width shares its name with the package's tag width.
+    /* verilator lint_off VARHIDDEN */
+    parameter int unsigned TAG_W     = 8,
+    /* verilator lint_on VARHIDDEN */
+    parameter int unsigned HEAD_N    = 1
+) (
+    clk,
+    rst_n,
+    advance,
+    advance_q,
+    read_op,
+    land_op,
+    write_op,
+    edited_target,
+    edited_other,
+    compare_row,
+    edit_left,
+    edit_target,
+    edit_right,
+    write_rows,
+    read_stall,
+    write_stall,
+    bank_wr_en,
+    bank_wr_addr,
+    bank_wr_data
+);
+
+  // Ports are declared here because their types come from the shared record
+  // definitions, which depend on the parameters.
+  `include "nmt_olist_types.svh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic advance;
+  input logic advance_q;
+  // Each stage reads only its own fields of the record.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input op_t read_op;
+  input op_t land_op;
+  input op_t write_op;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input row_t edited_target;
+  input row_t edited_other;
+  output row_t compare_row;
+  output row_t edit_left;
+  output row_t edit_target;
+  output row_t edit_right;
+  output row_t write_rows[2];
+  output logic read_stall;
+  output logic write_stall;
+  output logic [BANKS-1:0] bank_wr_en;
+  output logic [ROW_ADDR_W-1:0] bank_wr_addr[BANKS];
+  output row_t bank_wr_data[BANKS];
+
+  // An operation needs at most one neighbour row unless the head report
+  // spans the left sublist, so lists with one head entry read two rows.
+  localparam int unsigned ROW_READS = (HEAD_N > 1) ? 3 : 2;
+  localparam int unsigned ROW_LEFT = 0;
+  localparam int unsigned ROW_TARGET = 1;
+  localparam int unsigned ROW_RIGHT = (ROW_READS == 3) ? 2 : ROW_LEFT;
+
+  // --------------------------------------------------------------------------
+  // Sublist rows
+  // --------------------------------------------------------------------------
+  logic [     BANKS-1:0] bank_rd_en;
+  logic [ROW_ADDR_W-1:0] bank_rd_addr[BANKS];
+  row_t                  bank_rd_data[BANKS];
+
+  // Every RAM port is gated by reset, because the pipeline flops that drive
+  // them hold no value until the first reset edge has cleared them.
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+    nmt_ram_1r1w #(
+        .WIDTH($bits(row_t)),
+        .DEPTH(ROW_DEPTH)
+    ) u_rows (
+        .clk    (clk),
+        .rd_en  (bank_rd_en[bank] && rst_n),
+        .rd_addr(bank_rd_addr[bank]),
+        .rd_data(bank_rd_data[bank]),
+        .wr_en  (bank_wr_en[bank] && rst_n),
+        .wr_addr(bank_wr_addr[bank]),
+        .wr_data(bank_wr_data[bank])
+    );
+  end
+
+  // --------------------------------------------------------------------------
+  // Row scheduling
+  // --------------------------------------------------------------------------
+  ptr_t                 read_ptr   [ROW_READS];
+  ptr_t                 land_ptr   [ROW_READS];
+  logic [ROW_READS-1:0] read_need;
+  row_t                 land_rows  [ROW_READS];
+  row_t                 enc_rows_q [ROW_READS];
+  row_t                 edit_rows_q[ROW_READS];
+  row_t                 write_row_q[        2];
+  ptr_t                 write_ptr  [        2];
+  logic [          1:0] write_need;
+
+  always_comb begin
+    read_ptr[ROW_TARGET]  = read_op.ptr_target;
+    land_ptr[ROW_TARGET]  = land_op.ptr_target;
+    read_need[ROW_TARGET] = read_op.valid && read_op.read_target;
+    if (ROW_READS == 3) begin
+      read_ptr[ROW_LEFT]   = read_op.ptr_left;
+      read_ptr[ROW_RIGHT]  = read_op.ptr_right;
+      land_ptr[ROW_LEFT]   = land_op.ptr_left;
+      land_ptr[ROW_RIGHT]  = land_op.ptr_right;
+      read_need[ROW_LEFT]  = read_op.valid && read_op.read_left;
+      read_need[ROW_RIGHT] = read_op.valid && read_op.read_right;
+    end else begin
+      // One neighbour row serves as the left or the right one.
+      read_ptr[ROW_LEFT]  = read_op.read_left ? read_op.ptr_left : read_op.ptr_right;
+      land_ptr[ROW_LEFT]  = land_op.read_left ? land_op.ptr_left : land_op.ptr_right;
+      read_need[ROW_LEFT] = read_op.valid && (read_op.read_left || read_op.read_right);
+    end
+  end
+
+  assign write_ptr[0] = write_op.ptr_target;
+  assign write_ptr[1] = write_op.other_ptr;
+  assign write_need   = {write_op.other_write, write_op.target_write} & {2{write_op.valid}};
+
+  nmt_olist_rows #(
+      .ENTRIES   (ENTRIES),
+      .BANKS     (BANKS),
+      .PTR_W     (PTR_W),
+      .ROW_ADDR_W(ROW_ADDR_W),
+      .READS     (ROW_READS)
+  ) u_rows (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .advance     (advance),
+      .advance_q   (advance_q),
+      .read_need   (read_need),
+      .read_ptr    (read_ptr),
+      .land_ptr    (land_ptr),
+      .land_rows   (land_rows),
+      .read_stall  (read_stall),
+      .write_need  (write_need),
+      .write_ptr   (write_ptr),
+      .write_rows  (write_row_q),
+      .write_stall (write_stall),
+      .bank_rd_en  (bank_rd_en),
+      .bank_rd_addr(bank_rd_addr),
+      .bank_rd_data(bank_rd_data),
+      .bank_wr_en  (bank_wr_en),
+      .bank_wr_addr(bank_wr_addr),
+      .bank_wr_data(bank_wr_data)
+  );
+
+  // --------------------------------------------------------------------------
+  // Row registers
+  // --------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      for (int unsigned row = 0; row < ROW_READS; row++) begin
+        enc_rows_q[row]  <= land_rows[row];
+        edit_rows_q[row] <= enc_rows_q[row];
+      end
+      write_row_q[0] <= edited_target;
+      write_row_q[1] <= edited_other;
+    end
+  end
+
+  assign compare_row = land_rows[ROW_TARGET];
+  assign edit_left   = edit_rows_q[ROW_LEFT];
+  assign edit_target = edit_rows_q[ROW_TARGET];
+  assign edit_right  = edit_rows_q[ROW_RIGHT];
+  assign write_rows  = write_row_q;
+
+endmodule
