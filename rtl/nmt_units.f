@@ -43,6 +43,12 @@ rtl/olist/nmt_olist_held.sv
 rtl/olist/nmt_olist_hazard.sv
 rtl/olist/nmt_olist_order.sv
 rtl/olist/nmt_olist_stages.sv
+rtl/olist/nmt_olist_accept.sv
+rtl/olist/nmt_olist_issue.sv
+rtl/olist/nmt_olist_edit_stage.sv
+rtl/olist/nmt_olist_writes.sv
+rtl/olist/nmt_olist_finish.sv
+rtl/olist/nmt_olist_row_path.sv
 rtl/olist/nmt_olist.sv
 rtl/release/nmt_release_pkg.sv
 rtl/if/nmt_release_if.sv
