@@ -390,8 +390,8 @@ module nmt_release_tb;
   always @(posedge clk) begin
     bit floor_seen;
     if (rst_n) begin
-      if (dut.u_release.u_core.push_fire && dut.u_release.u_core.u_buffer.push_drop) drops++;
-      if (dut.u_release.u_core.push_fire && dut.u_release.u_core.u_buffer.push_outside) outside_pushes++;
+      if (dut.u_release.u_core.insert_en && dut.u_release.u_core.u_buffer.push_drop) drops++;
+      if (dut.u_release.u_core.insert_en && dut.u_release.u_core.u_buffer.push_outside) outside_pushes++;
       if (dut.u_release.u_core.merge_en && dut.u_release.u_core.merge_count != 0) merges++;
       if (dut.u_release.u_core.pop_en && dut.u_release.u_core.u_select.final_index == BLOCKS) late_takes++;
       floor_seen = 1'b0;

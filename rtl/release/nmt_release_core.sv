@@ -19,7 +19,7 @@ module nmt_release_core
   localparam int unsigned COUNT_W = $clog2(CHILDREN_PER_GROUP + 1);
   localparam int unsigned FILL_W = $clog2(BUFFER_DEPTH + 1);
   localparam int unsigned HEAD_CNT_W = $clog2(RELEASE_HEAD_N + 1);
-  localparam int unsigned PUSH_REQ_W = GROUP_W + $bits(release_entry_t);
+  localparam int unsigned PUSH_REQ_W = GROUP_W + ENTRY_ID_W + KEY_W;
   localparam int unsigned DEQ_REQ_W = GROUP_W + SEQ_W;
   localparam logic [GROUP_W-1:0] TENANT_GROUP = GROUP_W'(FLOW_GROUPS);
 
@@ -59,13 +59,22 @@ module nmt_release_core
   // --------------------------------------------------------------------------
   // Push intake
   // --------------------------------------------------------------------------
+  // An accepted push is registered with its key and stamp and inserted from
+  // the register, so the port only drives the key add. An entry waiting here
+  // is not yet in the selector, so the list time checks it separately.
   logic                            push_fire;
-  logic           [   GROUP_W-1:0] push_group;
-  release_entry_t                  push_entry;
+  logic           [   GROUP_W-1:0] accept_group;
   key_t                            stamp_q;
   logic                            push_queue_ready;
-  logic                            merge_pending_here;
   logic           [   GROUP_W-1:0] resp_group_q;
+  logic                            stage_valid_q;
+  logic           [   GROUP_W-1:0] stage_group_q;
+  release_entry_t                  stage_entry_q;
+  logic                            insert_en;
+  logic                            push_room;
+  logic   [$clog2(REQUEST_DEPTH+1)-1:0] push_queue_level;
+  logic           [   GROUP_W-1:0] push_group;
+  release_entry_t                  push_entry;
 
   logic                            resp_valid_q;
   olist_op_e                       resp_op_q;
@@ -77,24 +86,40 @@ module nmt_release_core
   logic           [HEAD_CNT_W-1:0] resp_head_count_q;
   release_entry_t                  resp_head_q        [RELEASE_HEAD_N];
 
-  assign push_group = (bus.push_kind == REL_TENANT) ? TENANT_GROUP :
+  assign accept_group = (bus.push_kind == REL_TENANT) ? TENANT_GROUP :
       GROUP_W'(bus.push_id[FLOW_GROUP_W-1:0]);
 
-  assign push_entry.id = bus.push_id;
-  assign push_entry.rank = release_key(bus.push_time);
-  assign push_entry.key = stamp_q;
+  // The insert waits one cycle when a head report of its group is being
+  // merged, because both write the same buffer.
+  assign insert_en = stage_valid_q && push_queue_ready &&
+      !(resp_head_valid_q && (resp_group_q == stage_group_q));
+  assign push_group = stage_group_q;
+  assign push_entry = stage_entry_q;
 
-  // A push waits one cycle when a head report of its group is being merged.
-  assign merge_pending_here = resp_head_valid_q && (resp_group_q == push_group);
-  assign bus.push_ready = bus.init_done && push_queue_ready && !merge_pending_here;
+  // A push is taken only while the request queue has room for it and for
+  // the one held here, so that a held push waits at most for a merge.
+  assign push_room = 32'(push_queue_level) + 2 <= REQUEST_DEPTH;
+  assign bus.push_ready = rst_n && bus.init_done && push_room && (!stage_valid_q || insert_en);
   assign push_fire = bus.push_valid && bus.push_ready;
   assign bus.perf_push = push_fire;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      stamp_q <= '0;
-    end else if (push_fire) begin
-      stamp_q <= stamp_q + KEY_W'(1);
+      stamp_q       <= '0;
+      stage_valid_q <= 1'b0;
+    end else begin
+      if (push_fire) begin
+        stamp_q       <= stamp_q + KEY_W'(1);
+        stage_valid_q <= 1'b1;
+      end else if (insert_en) begin
+        stage_valid_q <= 1'b0;
+      end
+    end
+    if (push_fire) begin
+      stage_group_q      <= accept_group;
+      stage_entry_q.id   <= bus.push_id;
+      stage_entry_q.rank <= release_key(bus.push_time);
+      stage_entry_q.key  <= stamp_q;
     end
   end
 
@@ -129,7 +154,7 @@ module nmt_release_core
       .rst_n       (rst_n),
       .pop_en      (pop_en),
       .pop_group   (pop_group),
-      .push_en     (push_fire),
+      .push_en     (insert_en),
       .push_group  (push_group),
       .push_entry  (push_entry),
       .push_head   (push_head),
@@ -155,9 +180,11 @@ module nmt_release_core
   // --------------------------------------------------------------------------
   // Every push goes to the engine in stamp order, so its list is exact. A
   // DEQ_HEAD removes the entry just released, and must not pass the pushes
-  // accepted up to its release.
+  // accepted up to its release. Stamps are consecutive, so the push queue
+  // leaves them out and the count of issued pushes restores them.
   logic           [                  SEQ_W-1:0] accepted_seq_q;
-  logic           [                  SEQ_W-1:0] issued_seq_q;
+  key_t                                         issued_stamp_q;
+  logic           [                  SEQ_W-1:0] issued_seq;
   logic           [                  SEQ_W-1:0] seq_after_push;
   logic           [                  SEQ_W-1:0] seq_gap;
   logic                                         push_req_valid;
@@ -166,7 +193,6 @@ module nmt_release_core
 
   // The queues are sized for the worst case, so their flags are unused.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic           [$clog2(REQUEST_DEPTH+1)-1:0] push_queue_level;
   logic                                         push_queue_full;
   logic                                         push_queue_empty;
   logic           [$clog2(REQUEST_DEPTH+1)-1:0] deq_queue_level;
@@ -183,16 +209,16 @@ module nmt_release_core
   logic           [                GROUP_W-1:0] push_req_group;
   release_entry_t                               push_req_entry;
 
-  assign seq_after_push = accepted_seq_q + SEQ_W'(push_fire);
+  assign seq_after_push = accepted_seq_q + SEQ_W'(insert_en);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       accepted_seq_q <= '0;
-      issued_seq_q   <= '0;
+      issued_stamp_q <= '0;
     end else begin
       accepted_seq_q <= seq_after_push;
       if (push_req_valid && push_req_ready) begin
-        issued_seq_q <= issued_seq_q + SEQ_W'(1);
+        issued_stamp_q <= issued_stamp_q + KEY_W'(1);
       end
     end
   end
@@ -203,9 +229,9 @@ module nmt_release_core
   ) u_push_queue (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (push_fire),
+      .in_valid (insert_en),
       .in_ready (push_queue_ready),
-      .in_data  ({push_group, push_entry}),
+      .in_data  ({push_group, push_entry.id, push_entry.rank}),
       .out_valid(push_req_valid),
       .out_ready(push_req_ready),
       .out_data (push_req_data),
@@ -231,10 +257,12 @@ module nmt_release_core
       .empty    (deq_queue_empty)
   );
 
-  assign {push_req_group, push_req_entry} = push_req_data;
+  assign {push_req_group, push_req_entry.id, push_req_entry.rank} = push_req_data;
+  assign push_req_entry.key = issued_stamp_q;
+  assign issued_seq = issued_stamp_q[SEQ_W-1:0];
   assign {deq_req_group, deq_req_seq}     = deq_req_data;
 
-  assign seq_gap                          = issued_seq_q - deq_req_seq;
+  assign seq_gap                          = issued_seq - deq_req_seq;
   assign deq_eligible                     = deq_req_valid && !seq_gap[SEQ_W-1];
 
   assign list_bus.dec_valid               = deq_eligible || push_req_valid;
@@ -333,7 +361,6 @@ module nmt_release_core
   // Group-head selector
   // --------------------------------------------------------------------------
   logic           [GROUP_W-1:0] best_group;
-  logic                         best_valid;
   // The stamp of the winner has done its work in the selector.
   /* verilator lint_off UNUSEDSIGNAL */
   release_entry_t               best_entry;
@@ -346,6 +373,11 @@ module nmt_release_core
   key_t                         time_key;
   cycle_t                       list_cycle;
   logic                         take_now;
+  key_t                         target_key  [FRONT_HISTORY];
+  front_time_t                  stride_base;
+  logic         [TIME_INC_W-1:0] stride_inc;
+  logic         [FRONT_TARGETS-1:0] head_due;
+  logic                         head_first;
   cycle_t                       take_cycle;
   logic                         slot_valid;
   cycle_t                       slot_floor;
@@ -359,11 +391,17 @@ module nmt_release_core
       .head_valid(head_valid),
       .head_entry(head_entry),
       .unknown   (unknown),
-      .late_valid(push_fire && push_head),
+      .late_valid(insert_en && push_head),
       .late_group(push_group),
       .late_entry(push_entry),
       .time_key  (time_key),
-      .best_valid(best_valid),
+      .target_key (target_key),
+      .stride_base(stride_base),
+      .stride_inc (stride_inc),
+      .head_due   (head_due),
+      .held_valid (stage_valid_q),
+      .held_entry (stage_entry_q),
+      .head_first (head_first),
       .best_group(best_group),
       .best_entry(best_entry),
       .best_due  (best_due),
@@ -371,8 +409,14 @@ module nmt_release_core
   );
 
   // The selector sees a removal two cycles later, so removals are a slot
-  // apart. Every removal takes a visibility slot of its own anyway.
-  assign pop_en = (best_due || take_now) && !blocked && !popped_q && pop_room && deq_in_ready;
+  // apart. Every removal takes a visibility slot of its own anyway. A push
+  // held at the intake that is due now may come first, so the head then
+  // waits until the selector sees the push.
+  logic stage_due;
+
+  assign stage_due = stage_valid_q && key_le(stage_entry_q.rank, time_key);
+  assign pop_en = ((best_due && (!stage_due || head_first)) || take_now) && !blocked &&
+      !popped_q && pop_room && deq_in_ready;
   assign pop_group = best_group;
   assign bus.perf_blocked = best_due && blocked;
 
@@ -390,11 +434,11 @@ module nmt_release_core
   // The list time stays put while a due entry waits, a group head is unknown
   // or a removal is on its way to the queue. The selector shows a removed
   // entry until it sees the removal, and that entry is due, so a stale
-  // selector never moves the list. The push of this cycle is checked beside
+  // selector never moves the list. The push at the intake is checked beside
   // the selector's head.
   logic front_hold;
 
-  assign front_hold = best_due || blocked || timing_busy;
+  assign front_hold = best_due || stage_due || blocked || timing_busy;
 
   nmt_release_front u_front (
       .clk        (clk),
@@ -402,10 +446,13 @@ module nmt_release_core
       .front_cycle(bus.front_cycle),
       .front_time (bus.front_time[FRONT_TIME_W-1:0]),
       .time_inc   (bus.time_inc),
-      .best_valid (best_valid),
-      .best_key   (best_entry.rank),
-      .push_valid (push_fire),
-      .push_key   (push_entry.rank),
+      .target_key (target_key),
+      .stride_base(stride_base),
+      .stride_inc (stride_inc),
+      .head_due   (head_due),
+      .push_valid (stage_valid_q),
+      .push_key   (stage_entry_q.rank),
+      .head_first (head_first),
       .hold       (front_hold),
       .pending    (front_hold || pop_en),
       .slot_valid (slot_valid),

@@ -13,12 +13,18 @@ module nmt_release_front
     input front_time_t                  front_time,
     input logic        [TIME_INC_W-1:0] time_inc,
 
-    // Earliest group head, the push of this cycle that the selector does not
-    // see yet, and whether the list may move
-    input logic best_valid,
-    input key_t best_key,
+    // Stops, each checked against the earliest head beside the selector's
+    // final compare: the kept targets by key and the strides as base and
+    // increment
+    output key_t                     target_key [FRONT_HISTORY],
+    output front_time_t              stride_base,
+    output logic        [TIME_INC_W-1:0] stride_inc,
+    input  logic [FRONT_TARGETS-1:0] head_due,
+
+    // Push that the selector does not see yet, and whether the list may move
     input logic push_valid,
     input key_t push_key,
+    input logic head_first,
     input logic hold,
     input logic pending,
 
@@ -40,10 +46,12 @@ module nmt_release_front
   // Target history
   // --------------------------------------------------------------------------
   // The client's cycles arrive in order but may jump. Each new one is kept
-  // with its exact time, so that the list can stop on any of them.
+  // with its exact time, so that the list can stop on any of them. Whether a
+  // kept cycle directly follows the next older one is kept beside it.
   cycle_t      history_cycle_q[FRONT_HISTORY];
   front_time_t history_time_q [FRONT_HISTORY];
   logic        history_valid_q[FRONT_HISTORY];
+  logic        follows_q      [FRONT_HISTORY];
   logic        target_new;
 
   assign target_new = !history_valid_q[0] || (front_cycle != history_cycle_q[0]);
@@ -52,11 +60,14 @@ module nmt_release_front
     if (!rst_n) begin
       for (int unsigned i = 0; i < FRONT_HISTORY; i++) begin
         history_valid_q[i] <= 1'b0;
+        follows_q[i]       <= 1'b0;
       end
     end else if (target_new) begin
       history_valid_q[0] <= 1'b1;
+      follows_q[0]       <= history_valid_q[0] && (front_cycle == history_cycle_q[0] + CYCLE_W'(1));
       for (int unsigned i = 1; i < FRONT_HISTORY; i++) begin
         history_valid_q[i] <= history_valid_q[i-1];
+        follows_q[i]       <= follows_q[i-1];
       end
     end
     if (target_new) begin
@@ -70,45 +81,88 @@ module nmt_release_front
   end
 
   // --------------------------------------------------------------------------
+  // Strides
+  // --------------------------------------------------------------------------
+  // The increment is registered, so that the port delay does not reach the
+  // stride checks.
+  cycle_t                       cycle_q;
+  front_time_t                  time_q;
+  logic        [TIME_INC_W-1:0] time_inc_q;
+  front_time_t                  stride_time  [STRIDES];
+  logic                         move_en;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      time_inc_q <= '0;
+    end else begin
+      time_inc_q <= time_inc;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned j = 0; j < STRIDES; j++) begin
+      stride_time[j] = time_q + (FRONT_TIME_W'(time_inc_q) << j);
+    end
+  end
+
+  assign stride_base = time_q;
+  assign stride_inc  = time_inc_q;
+
+  // --------------------------------------------------------------------------
   // Candidate stops
   // --------------------------------------------------------------------------
   // A stop is allowed where the earliest head is not yet due, so every entry
-  // is first due exactly at a stop. Kept targets come first. Between the
-  // list time and the oldest kept target ahead of it the time is extended by
-  // powers of two of the increment.
-  cycle_t                          cycle_q;
-  front_time_t                     time_q;
-  logic        [FRONT_HISTORY-1:0] ahead;
-  logic        [FRONT_HISTORY-1:0] clear;
-  logic        [      STRIDES-1:0] stride_fits;
-  logic        [      STRIDES-1:0] stride_clear;
-  front_time_t                     stride_time   [STRIDES];
-  cycle_t                          nearest_cycle;
-  front_time_t                     nearest_time;
-  logic                            nearest_valid;
+  // is first due exactly at a stop. The kept targets ahead of the list time
+  // are a prefix of the history, newest first.
+  cycle_t                   gap          [FRONT_HISTORY];
+  cycle_t                   nearest_gap;
+  logic                     nearest_valid;
+  logic [FRONT_HISTORY-1:0] ahead;
+  logic [FRONT_HISTORY-1:0] oldest_ahead;
+  logic [FRONT_HISTORY-1:0] next_cycle;
+  logic [FRONT_TARGETS-1:0] push_due;
+  logic [FRONT_HISTORY-1:0] clear;
+  logic [      STRIDES-1:0] stride_fits;
+  logic [      STRIDES-1:0] stride_clear;
 
+  for (genvar i = 0; i < FRONT_HISTORY; i++) begin : g_history_key
+    assign target_key[i] = front_key(history_time_q[i]);
+  end
+
+  // A push held at the intake can be due at a stop, and then a head that
+  // does not precede it is not taken there until the selector sees it.
   always_comb begin
-    nearest_valid = 1'b0;
-    nearest_cycle = cycle_q;
-    nearest_time  = time_q;
     for (int unsigned i = 0; i < FRONT_HISTORY; i++) begin
-      ahead[i] = history_valid_q[i] && (history_cycle_q[i] != cycle_q) &&
-          cycle_le(cycle_q, history_cycle_q[i]);
-      clear[i] = ahead[i] && (!best_valid || !key_le(best_key, front_key(history_time_q[i]))) &&
-          (!push_valid || !key_le(push_key, front_key(history_time_q[i])));
-      if (ahead[i]) begin
-        nearest_valid = 1'b1;
-        nearest_cycle = history_cycle_q[i];
-        nearest_time  = history_time_q[i];
-      end
+      push_due[i] = push_valid && key_le(push_key, target_key[i]);
     end
     for (int unsigned j = 0; j < STRIDES; j++) begin
-      stride_time[j] = time_q + (FRONT_TIME_W'(time_inc) << j);
-      stride_fits[j] = nearest_valid && cycle_le(cycle_q + CYCLE_W'(64'd1 << j), nearest_cycle) &&
-          (cycle_q + CYCLE_W'(64'd1 << j) != nearest_cycle);
-      stride_clear[j] = stride_fits[j] &&
-          (!best_valid || !key_le(best_key, front_key(stride_time[j]))) &&
-          (!push_valid || !key_le(push_key, front_key(stride_time[j])));
+      push_due[FRONT_HISTORY+j] = push_valid &&
+          key_le_sum(push_key, time_q, FRONT_TIME_W'(time_inc_q) << j);
+    end
+    for (int unsigned i = 0; i < FRONT_HISTORY; i++) begin
+      gap[i] = history_cycle_q[i] - cycle_q;
+      ahead[i] = history_valid_q[i] && (gap[i] != '0) && !gap[i][CYCLE_W-1];
+      next_cycle[i] = history_cycle_q[i] == cycle_q + CYCLE_W'(1);
+      clear[i] = ahead[i] && !head_due[i] && !push_due[i];
+    end
+    for (int unsigned i = 0; i < FRONT_HISTORY; i++) begin
+      oldest_ahead[i] = ahead[i] && ((i + 1 == FRONT_HISTORY) || !ahead[(i+1)%FRONT_HISTORY]);
+    end
+
+    nearest_valid = ahead != '0;
+    nearest_gap   = '0;
+    for (int unsigned i = 0; i < FRONT_HISTORY; i++) begin
+      if (oldest_ahead[i]) begin
+        nearest_gap   = gap[i];
+      end
+    end
+
+    // A step of 2^j cycles stays short of the nearest target
+    for (int unsigned j = 0; j < STRIDES; j++) begin
+      stride_fits[j] = nearest_valid && ((nearest_gap >> (j + 1)) != '0 ||
+          (nearest_gap[j] && ((nearest_gap & CYCLE_W'((64'd1 << j) - 1)) != '0)));
+      stride_clear[j] = stride_fits[j] && !head_due[FRONT_HISTORY+j] &&
+          !push_due[FRONT_HISTORY+j];
     end
   end
 
@@ -118,43 +172,59 @@ module nmt_release_front
   // The latest clear target wins. When the target after it is the next
   // cycle, the head is first due there, so the list moves straight to it
   // and the head is taken in the same cycle. Below the oldest kept target the
-  // longest clear stride is taken, or a single step of the increment.
-  logic        [$clog2(FRONT_HISTORY)-1:0] newest_clear;
-  logic                                    clear_any;
-  cycle_t                                  move_cycle;
-  front_time_t                             move_time;
-  logic                                    move_due;
-  logic                                    move_en;
+  // longest clear stride is taken, or a single step of the increment. Every
+  // choice is a one-hot pick of flags already computed.
+  logic [FRONT_HISTORY-1:0] newest_clear;
+  logic [FRONT_HISTORY-1:0] clear_newer;
+  logic [      STRIDES-1:0] longest_stride;
+  logic                     clear_any;
+  logic                     next_any;
+  cycle_t                   move_cycle;
+  front_time_t              move_time;
+  logic                     move_due;
 
   always_comb begin
-    clear_any    = clear != '0;
-    newest_clear = '0;
-    for (int i = FRONT_HISTORY - 1; i >= 0; i--) begin
-      if (clear[i]) begin
-        newest_clear = ($clog2(FRONT_HISTORY))'(i);
+    for (int unsigned i = 0; i < FRONT_HISTORY; i++) begin
+      clear_newer[i] = 1'b0;
+      for (int unsigned k = 0; k < i; k++) begin
+        clear_newer[i] = clear_newer[i] || clear[k];
       end
+      newest_clear[i] = clear[i] && !clear_newer[i];
     end
+    for (int unsigned j = 0; j < STRIDES; j++) begin
+      longest_stride[j] = stride_clear[j] && ((j + 1 == STRIDES) || !stride_clear[(j+1)%STRIDES]);
+    end
+    clear_any = clear != '0;
+    next_any  = (oldest_ahead & next_cycle) != '0;
 
     move_cycle = cycle_q;
-    move_time  = time_q;
-    move_due   = 1'b0;
+    move_time = time_q;
+    move_due = 1'b0;
     if (clear_any) begin
-      move_cycle = history_cycle_q[newest_clear];
-      move_time  = history_time_q[newest_clear];
-      if (newest_clear != '0) begin
-        if (history_cycle_q[newest_clear-1] == history_cycle_q[newest_clear] + CYCLE_W'(1)) begin
-          move_cycle = history_cycle_q[newest_clear-1];
-          move_time  = history_time_q[newest_clear-1];
-          move_due   = 1'b1;
+      for (int unsigned i = 0; i < FRONT_HISTORY; i++) begin
+        if (newest_clear[i]) begin
+          if ((i != 0) && follows_q[i-1]) begin
+            move_cycle = history_cycle_q[(i+FRONT_HISTORY-1)%FRONT_HISTORY];
+            move_time  = history_time_q[(i+FRONT_HISTORY-1)%FRONT_HISTORY];
+            move_due   = head_due[(i+FRONT_HISTORY-1)%FRONT_HISTORY] &&
+                (head_first || !push_due[(i+FRONT_HISTORY-1)%FRONT_HISTORY]);
+          end else begin
+            move_cycle = history_cycle_q[i];
+            move_time  = history_time_q[i];
+          end
         end
       end
-    end else if (nearest_cycle == cycle_q + CYCLE_W'(1)) begin
-      move_cycle = nearest_cycle;
-      move_time  = nearest_time;
-      move_due   = 1'b1;
+    end else if (next_any) begin
+      for (int unsigned i = 0; i < FRONT_HISTORY; i++) begin
+        if (oldest_ahead[i]) begin
+          move_cycle = history_cycle_q[i];
+          move_time  = history_time_q[i];
+          move_due   = head_due[i] && (head_first || !push_due[i]);
+        end
+      end
     end else if (stride_clear != '0) begin
       for (int unsigned j = 0; j < STRIDES; j++) begin
-        if (stride_clear[j]) begin
+        if (longest_stride[j]) begin
           move_cycle = cycle_q + CYCLE_W'(64'd1 << j);
           move_time  = stride_time[j];
         end
@@ -162,11 +232,8 @@ module nmt_release_front
     end else begin
       move_cycle = cycle_q + CYCLE_W'(1);
       move_time  = stride_time[0];
-      move_due   = 1'b1;
+      move_due   = head_due[FRONT_HISTORY] && (head_first || !push_due[FRONT_HISTORY]);
     end
-
-    // The push of this cycle may be the entry that is due
-    move_due = move_due && best_valid && key_le(best_key, front_key(move_time));
   end
 
   // A head that is due at a kept target no later than the slot floor is
@@ -180,8 +247,8 @@ module nmt_release_front
   always_comb begin
     bound_cycle = cycle_q;
     for (int unsigned i = 0; i < FRONT_HISTORY; i++) begin
-      bound_hit[i] = ahead[i] && best_valid && slot_valid && key_le(
-          best_key, front_key(history_time_q[i])) && cycle_le(history_cycle_q[i], slot_floor);
+      bound_hit[i] = ahead[i] && slot_valid && head_due[i] && (head_first || !push_due[i]) &&
+          cycle_le(history_cycle_q[i], slot_floor);
       if (bound_hit[i]) begin
         bound_cycle = history_cycle_q[i];
       end

@@ -13,6 +13,7 @@ package nmt_release_pkg;
   localparam int unsigned CYCLE_W = 32;
   localparam int unsigned FRONT_HISTORY = 16;
   localparam int unsigned STRIDES = 12;
+  localparam int unsigned FRONT_TARGETS = FRONT_HISTORY + STRIDES;
   localparam int unsigned FRONT_TIME_W = TIME_FRAC_W + KEY_W;
 
   // --------------------------------------------------------------------------
@@ -45,15 +46,13 @@ package nmt_release_pkg;
   // stamp in the eligibility field.
   typedef olist_entry_t release_entry_t;
 
-  // Whole ns rounded up, modulo 2^24
+  // Whole ns rounded up, modulo 2^24. The low bits alone give the key, so
+  // the increment is only as wide as the key.
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic key_t release_key(input release_time_t release_time);
-    logic [TIME_NS_W-1:0] whole;
-    whole = release_time[RELEASE_TIME_W-1:RELEASE_FRAC_W];
-    if (release_time[RELEASE_FRAC_W-1:0] != '0) begin
-      whole = whole + TIME_NS_W'(1);
-    end
-    return whole[KEY_W-1:0];
+    return release_time[RELEASE_FRAC_W+:KEY_W] + KEY_W'(release_time[RELEASE_FRAC_W-1:0] != '0);
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // List order: key first, then stamp, both wrap-safe. The id takes no part.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -71,6 +70,32 @@ package nmt_release_pkg;
     diff = b - a;
     return !diff[CYCLE_W-1];
   endfunction
+
+  // Key a is due at the list time base + step. The sum is never formed:
+  // base, step and -a are added in carry-save form, so the check costs one
+  // compare after registers.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic key_le_sum(input key_t a, input front_time_t base,
+                                      input front_time_t step);
+    key_t                 base_key;
+    key_t                 step_key;
+    key_t                 not_a;
+    key_t                 sum;
+    key_t                 carry;
+    logic [TIME_FRAC_W:0] fraction;
+    key_t                 diff;
+    base_key = base[TIME_FRAC_W+:KEY_W];
+    step_key = step[TIME_FRAC_W+:KEY_W];
+    not_a    = ~a;
+    fraction = {1'b0, base[TIME_FRAC_W-1:0]} + {1'b0, step[TIME_FRAC_W-1:0]};
+    sum      = base_key ^ step_key ^ not_a;
+    carry    = {(base_key[KEY_W-2:0] & step_key[KEY_W-2:0]) |
+                (base_key[KEY_W-2:0] & not_a[KEY_W-2:0]) |
+                (step_key[KEY_W-2:0] & not_a[KEY_W-2:0]), 1'b1};
+    diff     = sum + carry + KEY_W'(fraction[TIME_FRAC_W]);
+    return !diff[KEY_W-1];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Whole ns of a list time, modulo 2^24
   /* verilator lint_off UNUSEDSIGNAL */

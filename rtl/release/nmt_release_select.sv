@@ -21,11 +21,20 @@ module nmt_release_select
     input logic           [GROUP_W-1:0] late_group,
     input release_entry_t               late_entry,
 
-    // Whole ns of the current cycle, modulo 2^24
-    input key_t time_key,
+    // Whole ns of the current cycle and of every stop the list time may
+    // take, modulo 2^24
+    input  key_t                         time_key,
+    input  key_t                         target_key [FRONT_HISTORY],
+    input  front_time_t                  stride_base,
+    input  logic        [TIME_INC_W-1:0] stride_inc,
+    output logic        [FRONT_TARGETS-1:0] head_due,
+
+    // Push held at the intake, and whether the earliest head precedes it
+    input  logic                         held_valid,
+    input  release_entry_t               held_entry,
+    output logic                         head_first,
 
     // Earliest entry, one cycle later
-    output logic                         best_valid,
     output logic           [GROUP_W-1:0] best_group,
     output release_entry_t               best_entry,
     output logic                         best_due,
@@ -119,16 +128,27 @@ module nmt_release_select
       .best_entry(best_entry)
   );
 
-  // Each candidate is checked against the time base beside the final
-  // compare, so that no second compare follows it.
-  logic [FINAL-1:0] final_due;
+  // Each candidate is checked against the time base and every stop beside
+  // the final compare, so that no second compare follows it.
+  logic [        FINAL-1:0] final_due;
+  logic [        FINAL-1:0] final_first;
+  logic [FRONT_TARGETS-1:0] target_due[FINAL];
 
   for (genvar b = 0; b < FINAL; b++) begin : g_due
     assign final_due[b] = block_valid_q[b] && key_le(block_entry_q[b].rank, time_key);
+    assign final_first[b] = !held_valid || entry_before(block_entry_q[b], held_entry);
+    for (genvar t = 0; t < FRONT_HISTORY; t++) begin : g_target
+      assign target_due[b][t] = block_valid_q[b] && key_le(block_entry_q[b].rank, target_key[t]);
+    end
+    for (genvar j = 0; j < STRIDES; j++) begin : g_stride
+      assign target_due[b][FRONT_HISTORY+j] = block_valid_q[b] &&
+          key_le_sum(block_entry_q[b].rank, stride_base, FRONT_TIME_W'(stride_inc) << j);
+    end
   end
 
-  assign best_valid = final_valid;
   assign best_due   = final_valid && final_due[final_index];
+  assign head_due   = final_valid ? target_due[final_index] : '0;
+  assign head_first = final_first[final_index];
   assign best_group = block_group_q[final_index];
   assign blocked    = blocked_q;
 

@@ -33,8 +33,7 @@ module nmt_release_timing
   // Stage A: entry taken
   // --------------------------------------------------------------------------
   logic          taken_valid_q;
-  cycle_t        earliest_q;
-  cycle_t        earliest_next_q;
+  cycle_t        taken_cycle_q;
   release_kind_e taken_kind_q;
   entry_id_t     taken_id_q;
 
@@ -44,38 +43,52 @@ module nmt_release_timing
     end else begin
       taken_valid_q <= pop_en;
     end
-    earliest_q      <= pop_cycle + CYCLE_W'(N_REL);
-    earliest_next_q <= pop_cycle + CYCLE_W'(N_REL + SLOT_CYCLES);
-    taken_kind_q    <= pop_kind;
-    taken_id_q      <= pop_id;
+    taken_cycle_q <= pop_cycle;
+    taken_kind_q  <= pop_kind;
+    taken_id_q    <= pop_id;
   end
 
   // --------------------------------------------------------------------------
   // Stage B: visibility cycle
   // --------------------------------------------------------------------------
-  // The next free slot is kept advanced by one slot beside it, so that only
-  // the compare stays in this stage.
+  // The next free slot is kept both as a visibility cycle and less N_REL, and
+  // one slot ahead, so that the first-due cycle is compared without an add
+  // in front. The sums below are formed beside the compare.
   cycle_t next_slot_q;
   cycle_t next_slot_after_q;
+  cycle_t floor_q;
+  cycle_t floor_after_q;
   logic   have_slot_q;
   logic   slot_bound;
+  cycle_t earliest;
   cycle_t visible;
 
-  assign slot_bound = have_slot_q && cycle_le(earliest_q, next_slot_q);
+  assign slot_bound = have_slot_q && cycle_le(taken_cycle_q, floor_q);
   assign slot_valid = have_slot_q;
-  assign slot_floor = next_slot_q - CYCLE_W'(N_REL);
-  assign visible    = slot_bound ? next_slot_q : earliest_q;
+  assign slot_floor = floor_q;
+  assign earliest   = taken_cycle_q + CYCLE_W'(N_REL);
+  assign visible    = slot_bound ? next_slot_q : earliest;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       have_slot_q       <= 1'b0;
       next_slot_q       <= '0;
       next_slot_after_q <= CYCLE_W'(SLOT_CYCLES);
+      floor_q           <= '0;
+      floor_after_q     <= '0;
     end else if (taken_valid_q) begin
       have_slot_q <= 1'b1;
-      next_slot_q <= slot_bound ? next_slot_after_q : earliest_next_q;
-      next_slot_after_q <= (slot_bound ? next_slot_after_q : earliest_next_q) +
-          CYCLE_W'(SLOT_CYCLES);
+      if (slot_bound) begin
+        next_slot_q       <= next_slot_after_q;
+        next_slot_after_q <= next_slot_after_q + CYCLE_W'(SLOT_CYCLES);
+        floor_q           <= floor_after_q;
+        floor_after_q     <= floor_after_q + CYCLE_W'(SLOT_CYCLES);
+      end else begin
+        next_slot_q       <= taken_cycle_q + CYCLE_W'(N_REL + SLOT_CYCLES);
+        next_slot_after_q <= taken_cycle_q + CYCLE_W'(N_REL + 2 * SLOT_CYCLES);
+        floor_q           <= taken_cycle_q + CYCLE_W'(SLOT_CYCLES);
+        floor_after_q     <= taken_cycle_q + CYCLE_W'(2 * SLOT_CYCLES);
+      end
     end
   end
 
