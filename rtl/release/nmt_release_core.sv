@@ -62,29 +62,29 @@ module nmt_release_core
   // An accepted push is registered with its key and stamp and inserted from
   // the register, so the port only drives the key add. An entry waiting here
   // is not yet in the selector, so the list time checks it separately.
-  logic                            push_fire;
-  logic           [   GROUP_W-1:0] accept_group;
-  key_t                            stamp_q;
-  logic                            push_queue_ready;
-  logic           [   GROUP_W-1:0] resp_group_q;
-  logic                            stage_valid_q;
-  logic           [   GROUP_W-1:0] stage_group_q;
-  release_entry_t                  stage_entry_q;
-  logic                            insert_en;
-  logic                            push_room;
-  logic   [$clog2(REQUEST_DEPTH+1)-1:0] push_queue_level;
-  logic           [   GROUP_W-1:0] push_group;
-  release_entry_t                  push_entry;
+  logic                                         push_fire;
+  logic           [                GROUP_W-1:0] accept_group;
+  key_t                                         stamp_q;
+  logic                                         push_queue_ready;
+  logic           [                GROUP_W-1:0] resp_group_q;
+  logic                                         stage_valid_q;
+  logic           [                GROUP_W-1:0] stage_group_q;
+  release_entry_t                               stage_entry_q;
+  logic                                         insert_en;
+  logic                                         push_room;
+  logic           [$clog2(REQUEST_DEPTH+1)-1:0] push_queue_level;
+  logic           [                GROUP_W-1:0] push_group;
+  release_entry_t                               push_entry;
 
-  logic                            resp_valid_q;
-  olist_op_e                       resp_op_q;
+  logic                                         resp_valid_q;
+  olist_op_e                                    resp_op_q;
   // Only the stamp of an answered push is needed.
   /* verilator lint_off UNUSEDSIGNAL */
-  release_entry_t                  resp_entry_q;
+  release_entry_t                               resp_entry_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                            resp_head_valid_q;
-  logic           [HEAD_CNT_W-1:0] resp_head_count_q;
-  release_entry_t                  resp_head_q        [RELEASE_HEAD_N];
+  logic                                         resp_head_valid_q;
+  logic           [             HEAD_CNT_W-1:0] resp_head_count_q;
+  release_entry_t                               resp_head_q       [RELEASE_HEAD_N];
 
   assign accept_group = (bus.push_kind == REL_TENANT) ? TENANT_GROUP :
       GROUP_W'(bus.push_id[FLOW_GROUP_W-1:0]);
@@ -260,29 +260,29 @@ module nmt_release_core
   assign {push_req_group, push_req_entry.id, push_req_entry.rank} = push_req_data;
   assign push_req_entry.key = issued_stamp_q;
   assign issued_seq = issued_stamp_q[SEQ_W-1:0];
-  assign {deq_req_group, deq_req_seq}     = deq_req_data;
+  assign {deq_req_group, deq_req_seq} = deq_req_data;
 
-  assign seq_gap                          = issued_seq - deq_req_seq;
-  assign deq_eligible                     = deq_req_valid && !seq_gap[SEQ_W-1];
+  assign seq_gap = issued_seq - deq_req_seq;
+  assign deq_eligible = deq_req_valid && !seq_gap[SEQ_W-1];
 
-  assign list_bus.dec_valid               = deq_eligible || push_req_valid;
-  assign list_bus.dec_op                  = deq_eligible ? OL_DEQ_HEAD : OL_PUSH;
-  assign list_bus.dec_parent              = deq_eligible ? deq_req_group : push_req_group;
-  assign list_bus.dec_entry               = deq_eligible ? '0 : push_req_entry;
-  assign list_bus.dec_key                 = '0;
-  assign list_bus.dec_tag                 = '0;
-  assign list_bus.dec_pend_valid          = 1'b0;
-  assign list_bus.dec_pend_eligible       = 1'b0;
-  assign list_bus.dec_pend_key            = '0;
-  assign deq_req_ready                    = deq_eligible && list_bus.dec_ready;
-  assign push_req_ready                   = !deq_eligible && push_req_valid && list_bus.dec_ready;
+  assign list_bus.dec_valid = deq_eligible || push_req_valid;
+  assign list_bus.dec_op = deq_eligible ? OL_DEQ_HEAD : OL_PUSH;
+  assign list_bus.dec_parent = deq_eligible ? deq_req_group : push_req_group;
+  assign list_bus.dec_entry = deq_eligible ? '0 : push_req_entry;
+  assign list_bus.dec_key = '0;
+  assign list_bus.dec_tag = '0;
+  assign list_bus.dec_pend_valid = 1'b0;
+  assign list_bus.dec_pend_eligible = 1'b0;
+  assign list_bus.dec_pend_key = '0;
+  assign deq_req_ready = deq_eligible && list_bus.dec_ready;
+  assign push_req_ready = !deq_eligible && push_req_valid && list_bus.dec_ready;
 
-  assign list_bus.mnt_valid               = 1'b0;
-  assign list_bus.mnt_op                  = OL_PUSH;
-  assign list_bus.mnt_parent              = '0;
-  assign list_bus.mnt_entry               = '0;
-  assign list_bus.mnt_key                 = '0;
-  assign list_bus.mnt_tag                 = '0;
+  assign list_bus.mnt_valid = 1'b0;
+  assign list_bus.mnt_op = OL_PUSH;
+  assign list_bus.mnt_parent = '0;
+  assign list_bus.mnt_entry = '0;
+  assign list_bus.mnt_key = '0;
+  assign list_bus.mnt_tag = '0;
 
   // --------------------------------------------------------------------------
   // Engine responses and head reports
@@ -360,41 +360,41 @@ module nmt_release_core
   // --------------------------------------------------------------------------
   // Group-head selector
   // --------------------------------------------------------------------------
-  logic           [GROUP_W-1:0] best_group;
+  logic           [      GROUP_W-1:0] best_group;
   // The stamp of the winner has done its work in the selector.
   /* verilator lint_off UNUSEDSIGNAL */
-  release_entry_t               best_entry;
+  release_entry_t                     best_entry;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                         blocked;
-  logic                         best_due;
-  logic                         pop_room;
-  logic                         popped_q;
-  logic                         timing_busy;
-  key_t                         time_key;
-  cycle_t                       list_cycle;
-  logic                         take_now;
-  key_t                         target_key  [FRONT_HISTORY];
-  front_time_t                  stride_base;
-  logic         [TIME_INC_W-1:0] stride_inc;
-  logic         [FRONT_TARGETS-1:0] head_due;
-  logic                         head_first;
-  cycle_t                       take_cycle;
-  logic                         slot_valid;
-  cycle_t                       slot_floor;
+  logic                               blocked;
+  logic                               best_due;
+  logic                               pop_room;
+  logic                               popped_q;
+  logic                               timing_busy;
+  key_t                               time_key;
+  cycle_t                             list_cycle;
+  logic                               take_now;
+  key_t                               target_key  [FRONT_HISTORY];
+  front_time_t                        stride_base;
+  logic           [   TIME_INC_W-1:0] stride_inc;
+  logic           [FRONT_TARGETS-1:0] head_due;
+  logic                               head_first;
+  cycle_t                             take_cycle;
+  logic                               slot_valid;
+  cycle_t                             slot_floor;
 
   nmt_release_select #(
       .GROUPS (GROUPS),
       .GROUP_W(GROUP_W)
   ) u_select (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .head_valid(head_valid),
-      .head_entry(head_entry),
-      .unknown   (unknown),
-      .late_valid(insert_en && push_head),
-      .late_group(push_group),
-      .late_entry(push_entry),
-      .time_key  (time_key),
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .head_valid (head_valid),
+      .head_entry (head_entry),
+      .unknown    (unknown),
+      .late_valid (insert_en && push_head),
+      .late_group (push_group),
+      .late_entry (push_entry),
+      .time_key   (time_key),
       .target_key (target_key),
       .stride_base(stride_base),
       .stride_inc (stride_inc),
@@ -402,10 +402,10 @@ module nmt_release_core
       .held_valid (stage_valid_q),
       .held_entry (stage_entry_q),
       .head_first (head_first),
-      .best_group(best_group),
-      .best_entry(best_entry),
-      .best_due  (best_due),
-      .blocked   (blocked)
+      .best_group (best_group),
+      .best_entry (best_entry),
+      .best_due   (best_due),
+      .blocked    (blocked)
   );
 
   // The selector sees a removal two cycles later, so removals are a slot

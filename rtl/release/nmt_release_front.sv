@@ -16,10 +16,10 @@ module nmt_release_front
     // Stops, each checked against the earliest head beside the selector's
     // final compare: the kept targets by key and the strides as base and
     // increment
-    output key_t                     target_key [FRONT_HISTORY],
-    output front_time_t              stride_base,
-    output logic        [TIME_INC_W-1:0] stride_inc,
-    input  logic [FRONT_TARGETS-1:0] head_due,
+    output key_t                            target_key [FRONT_HISTORY],
+    output front_time_t                     stride_base,
+    output logic        [   TIME_INC_W-1:0] stride_inc,
+    input  logic        [FRONT_TARGETS-1:0] head_due,
 
     // Push that the selector does not see yet, and whether the list may move
     input logic push_valid,
@@ -88,7 +88,7 @@ module nmt_release_front
   cycle_t                       cycle_q;
   front_time_t                  time_q;
   logic        [TIME_INC_W-1:0] time_inc_q;
-  front_time_t                  stride_time  [STRIDES];
+  front_time_t                  stride_time[STRIDES];
   logic                         move_en;
 
   always_ff @(posedge clk) begin
@@ -114,16 +114,16 @@ module nmt_release_front
   // A stop is allowed where the earliest head is not yet due, so every entry
   // is first due exactly at a stop. The kept targets ahead of the list time
   // are a prefix of the history, newest first.
-  cycle_t                   gap          [FRONT_HISTORY];
-  cycle_t                   nearest_gap;
-  logic                     nearest_valid;
-  logic [FRONT_HISTORY-1:0] ahead;
-  logic [FRONT_HISTORY-1:0] oldest_ahead;
-  logic [FRONT_HISTORY-1:0] next_cycle;
-  logic [FRONT_TARGETS-1:0] push_due;
-  logic [FRONT_HISTORY-1:0] clear;
-  logic [      STRIDES-1:0] stride_fits;
-  logic [      STRIDES-1:0] stride_clear;
+  cycle_t                     gap           [FRONT_HISTORY];
+  cycle_t                     nearest_gap;
+  logic                       nearest_valid;
+  logic   [FRONT_HISTORY-1:0] ahead;
+  logic   [FRONT_HISTORY-1:0] oldest_ahead;
+  logic   [FRONT_HISTORY-1:0] next_cycle;
+  logic   [FRONT_TARGETS-1:0] push_due;
+  logic   [FRONT_HISTORY-1:0] clear;
+  logic   [      STRIDES-1:0] stride_fits;
+  logic   [      STRIDES-1:0] stride_clear;
 
   for (genvar i = 0; i < FRONT_HISTORY; i++) begin : g_history_key
     assign target_key[i] = front_key(history_time_q[i]);
@@ -140,10 +140,10 @@ module nmt_release_front
           key_le_sum(push_key, time_q, FRONT_TIME_W'(time_inc_q) << j);
     end
     for (int unsigned i = 0; i < FRONT_HISTORY; i++) begin
-      gap[i] = history_cycle_q[i] - cycle_q;
-      ahead[i] = history_valid_q[i] && (gap[i] != '0) && !gap[i][CYCLE_W-1];
+      gap[i]        = history_cycle_q[i] - cycle_q;
+      ahead[i]      = history_valid_q[i] && (gap[i] != '0) && !gap[i][CYCLE_W-1];
       next_cycle[i] = history_cycle_q[i] == cycle_q + CYCLE_W'(1);
-      clear[i] = ahead[i] && !head_due[i] && !push_due[i];
+      clear[i]      = ahead[i] && !head_due[i] && !push_due[i];
     end
     for (int unsigned i = 0; i < FRONT_HISTORY; i++) begin
       oldest_ahead[i] = ahead[i] && ((i + 1 == FRONT_HISTORY) || !ahead[(i+1)%FRONT_HISTORY]);
@@ -153,7 +153,7 @@ module nmt_release_front
     nearest_gap   = '0;
     for (int unsigned i = 0; i < FRONT_HISTORY; i++) begin
       if (oldest_ahead[i]) begin
-        nearest_gap   = gap[i];
+        nearest_gap = gap[i];
       end
     end
 
@@ -161,8 +161,7 @@ module nmt_release_front
     for (int unsigned j = 0; j < STRIDES; j++) begin
       stride_fits[j] = nearest_valid && ((nearest_gap >> (j + 1)) != '0 ||
           (nearest_gap[j] && ((nearest_gap & CYCLE_W'((64'd1 << j) - 1)) != '0)));
-      stride_clear[j] = stride_fits[j] && !head_due[FRONT_HISTORY+j] &&
-          !push_due[FRONT_HISTORY+j];
+      stride_clear[j] = stride_fits[j] && !head_due[FRONT_HISTORY+j] && !push_due[FRONT_HISTORY+j];
     end
   end
 
@@ -174,14 +173,14 @@ module nmt_release_front
   // and the head is taken in the same cycle. Below the oldest kept target the
   // longest clear stride is taken, or a single step of the increment. Every
   // choice is a one-hot pick of flags already computed.
-  logic [FRONT_HISTORY-1:0] newest_clear;
-  logic [FRONT_HISTORY-1:0] clear_newer;
-  logic [      STRIDES-1:0] longest_stride;
-  logic                     clear_any;
-  logic                     next_any;
-  cycle_t                   move_cycle;
-  front_time_t              move_time;
-  logic                     move_due;
+  logic        [FRONT_HISTORY-1:0] newest_clear;
+  logic        [FRONT_HISTORY-1:0] clear_newer;
+  logic        [      STRIDES-1:0] longest_stride;
+  logic                            clear_any;
+  logic                            next_any;
+  cycle_t                          move_cycle;
+  front_time_t                     move_time;
+  logic                            move_due;
 
   always_comb begin
     for (int unsigned i = 0; i < FRONT_HISTORY; i++) begin
@@ -194,18 +193,18 @@ module nmt_release_front
     for (int unsigned j = 0; j < STRIDES; j++) begin
       longest_stride[j] = stride_clear[j] && ((j + 1 == STRIDES) || !stride_clear[(j+1)%STRIDES]);
     end
-    clear_any = clear != '0;
-    next_any  = (oldest_ahead & next_cycle) != '0;
+    clear_any  = clear != '0;
+    next_any   = (oldest_ahead & next_cycle) != '0;
 
     move_cycle = cycle_q;
-    move_time = time_q;
-    move_due = 1'b0;
+    move_time  = time_q;
+    move_due   = 1'b0;
     if (clear_any) begin
       for (int unsigned i = 0; i < FRONT_HISTORY; i++) begin
         if (newest_clear[i]) begin
           if ((i != 0) && follows_q[i-1]) begin
             move_cycle = history_cycle_q[(i+FRONT_HISTORY-1)%FRONT_HISTORY];
-            move_time  = history_time_q[(i+FRONT_HISTORY-1)%FRONT_HISTORY];
+            move_time = history_time_q[(i+FRONT_HISTORY-1)%FRONT_HISTORY];
             move_due   = head_due[(i+FRONT_HISTORY-1)%FRONT_HISTORY] &&
                 (head_first || !push_due[(i+FRONT_HISTORY-1)%FRONT_HISTORY]);
           end else begin

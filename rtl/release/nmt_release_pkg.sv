@@ -86,13 +86,16 @@ package nmt_release_pkg;
     key_t                 diff;
     base_key = base[TIME_FRAC_W+:KEY_W];
     step_key = step[TIME_FRAC_W+:KEY_W];
-    not_a    = ~a;
+    not_a = ~a;
     fraction = {1'b0, base[TIME_FRAC_W-1:0]} + {1'b0, step[TIME_FRAC_W-1:0]};
-    sum      = base_key ^ step_key ^ not_a;
-    carry    = {(base_key[KEY_W-2:0] & step_key[KEY_W-2:0]) |
+    sum = base_key ^ step_key ^ not_a;
+    carry = {
+      (base_key[KEY_W-2:0] & step_key[KEY_W-2:0]) |
                 (base_key[KEY_W-2:0] & not_a[KEY_W-2:0]) |
-                (step_key[KEY_W-2:0] & not_a[KEY_W-2:0]), 1'b1};
-    diff     = sum + carry + KEY_W'(fraction[TIME_FRAC_W]);
+                (step_key[KEY_W-2:0] & not_a[KEY_W-2:0]),
+      1'b1
+    };
+    diff = sum + carry + KEY_W'(fraction[TIME_FRAC_W]);
     return !diff[KEY_W-1];
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */

@@ -23,16 +23,16 @@ module nmt_release_select
 
     // Whole ns of the current cycle and of every stop the list time may
     // take, modulo 2^24
-    input  key_t                         time_key,
-    input  key_t                         target_key [FRONT_HISTORY],
-    input  front_time_t                  stride_base,
-    input  logic        [TIME_INC_W-1:0] stride_inc,
+    input  key_t                            time_key,
+    input  key_t                            target_key [FRONT_HISTORY],
+    input  front_time_t                     stride_base,
+    input  logic        [   TIME_INC_W-1:0] stride_inc,
     output logic        [FRONT_TARGETS-1:0] head_due,
 
     // Push held at the intake, and whether the earliest head precedes it
-    input  logic                         held_valid,
-    input  release_entry_t               held_entry,
-    output logic                         head_first,
+    input  logic           held_valid,
+    input  release_entry_t held_entry,
+    output logic           head_first,
 
     // Earliest entry, one cycle later
     output logic           [GROUP_W-1:0] best_group,
@@ -132,17 +132,18 @@ module nmt_release_select
   // the final compare, so that no second compare follows it.
   logic [        FINAL-1:0] final_due;
   logic [        FINAL-1:0] final_first;
-  logic [FRONT_TARGETS-1:0] target_due[FINAL];
+  logic [FRONT_TARGETS-1:0] target_due  [FINAL];
 
   for (genvar b = 0; b < FINAL; b++) begin : g_due
-    assign final_due[b] = block_valid_q[b] && key_le(block_entry_q[b].rank, time_key);
+    assign final_due[b]   = block_valid_q[b] && key_le(block_entry_q[b].rank, time_key);
     assign final_first[b] = !held_valid || entry_before(block_entry_q[b], held_entry);
     for (genvar t = 0; t < FRONT_HISTORY; t++) begin : g_target
       assign target_due[b][t] = block_valid_q[b] && key_le(block_entry_q[b].rank, target_key[t]);
     end
     for (genvar j = 0; j < STRIDES; j++) begin : g_stride
-      assign target_due[b][FRONT_HISTORY+j] = block_valid_q[b] &&
-          key_le_sum(block_entry_q[b].rank, stride_base, FRONT_TIME_W'(stride_inc) << j);
+      assign target_due[b][FRONT_HISTORY+j] = block_valid_q[b] && key_le_sum(
+          block_entry_q[b].rank, stride_base, FRONT_TIME_W'(stride_inc) << j
+      );
     end
   end
 
