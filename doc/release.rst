@@ -25,8 +25,10 @@ grouped by flow id modulo G, with G the number of flows divided by 1,024, and
 all tenants form one more group, so no group holds more than 1,024 entries.
 Each group is one parent of the engine.
 
-Every pushed entry goes to the engine in stamp order, so the engine keeps each
-group in exact list order and is never asked to reorder an entry. Next to the
+An accepted push is registered at the intake with its key and stamp, and is
+placed from there in the next cycle. Every pushed entry goes to the engine in
+stamp order, so the engine keeps each group in exact list order and is never
+asked to reorder an entry. Next to the
 engine, each group keeps its first entries in a flop buffer. A push that
 belongs among the buffered entries is inserted there at once, and the engine's
 head reports extend the buffer as entries leave it. A release always takes the
@@ -107,12 +109,13 @@ perf_bank_stall    out   1     Engine RAM bank stall
 ----------
 
 A push is transferred in a cycle where ``push_valid`` and ``push_ready`` are
-both high, and the entry is placed in the list in that cycle. Pushes are
+both high, and the entry belongs to the list from that cycle on. Pushes are
 stamped in the order of transfer. Fields must stay stable while
 ``push_valid`` is high and ``push_ready`` is low. ``push_ready`` does not
 depend on ``push_valid``. It is low from reset until ``init_done`` rises,
-while the engine request queue is full, and for one cycle when a head report
-of the push's group is being applied.
+while the engine request queue has fewer than two free places, and while the
+push held at the intake waits because a head report of its group is being
+applied.
 
 The client pushes an entry in the logical cycle p of the input that sends it
 to the list, and only when its release time is after the time base of p, that
@@ -241,8 +244,11 @@ cycle the list time takes the longest power-of-two step of the increment at
 which the head is not due, or a single step into the cycle where it is.
 
 The list time holds while a due head waits to be taken, while a group head is
-unknown and in the cycle after a removal, because the selector still shows
-the removed entry then. A head that is due at a kept cycle no later than
+unknown, while the push held at the intake is due, and in the cycle after a
+removal, because the selector still shows the removed entry then. A push at
+the intake is not yet seen by the selector, so the list time never moves past
+a cycle at which it is due, and a head is taken at such a cycle only when it
+precedes the push. A head that is due at a kept cycle no later than
 r(i - 1) + 2 - N_REL is taken at once without moving the list time, because
 its release takes the next slot whatever its exact due cycle. This keeps the
 unit at one release per slot when heads are due faster than that.
@@ -254,16 +260,18 @@ more cycle when no due entry is waiting or on its way to the queue.
 5.5 Pipeline
 ------------
 
-Every stage holds at most one 24-bit wrap-safe compare, as the requirements
-set for the 425 MHz clock. Where a result used to need a second compare, the
-candidates are compared side by side and the result is picked afterwards. The
-stages are listed in the following table.
+Every stage holds at most one 24-bit wrap-safe compare or one priority
+encode, as the requirements set for the 425 MHz clock. Where a result used to
+need a second compare, the candidates are compared side by side and the
+result is picked afterwards. The stages are listed in the following table.
 
 =================== ===========================================================
 Stage               Compares in parallel, then the selection that follows
 =================== ===========================================================
-Push insert         Push key with every buffered key of its group, and the
-                    push and the last buffered entry with the group's last
+Push intake         No compare. The key is rounded up at 24 bits and
+                    registered with the stamp.
+Push insert         Held push key with every buffered key of its group, and
+                    the push and the last buffered entry with the group's last
                     entry. The entries ahead of the push form a prefix, so the
                     insert position needs no count.
 Head-report merge   Every reported entry with the fence and with every kept
@@ -272,19 +280,22 @@ Head-report merge   Every reported entry with the fence and with every kept
                     entries appended to the buffer.
 Selector, stage 1   All pairs of heads in a block of eight groups
 Selector, stage 2   All pairs of block winners and the late push, and every
-                    candidate's key with the time base
-Removal             No compare. A removal arrives late in the cycle, so the
+                    candidate with the time base, with each kept target, with
+                    each stride of the increment and with the held push
+Removal and list    No compare. One-hot picks of the stage 2 flags for the
+time                winner, a 16-way priority encode of the clear targets,
+                    and the removal, which arrives late in the cycle, so the
                     push and merge paths build their result on the buffer
                     before it and shift by one entry at the end.
-List time           Selector head and push with every kept cycle and every
-                    step of the increment, after the selector in the same
-                    cycle
-Visibility cycle    Earliest visibility cycle with the next free slot
+Visibility cycle    First-due cycle with the slot floor, kept as a register,
+                    and the sums of both outcomes formed beside it
 =================== ===========================================================
 
-The list time compares follow the selector's final compare in one cycle, so
-this path holds two compares and a 40-bit add of the increment steps. It has
-not been timed.
+The stride checks compare a key with the list time plus a power of two of the
+increment. The sum is not formed ahead of the compare. The list time, the
+step and the negated key are added in carry-save form, so the check costs one
+compare after registers. The increment is registered at the port, so a
+change reaches the strides one cycle late.
 
 6. Limits
 =========
