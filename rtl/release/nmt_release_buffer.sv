@@ -42,10 +42,10 @@ module nmt_release_buffer
     output logic                         unknown   [         GROUPS],
     output logic           [ FILL_W-1:0] length    [         GROUPS],
     output logic           [COUNT_W-1:0] count     [         GROUPS],
-    output release_entry_t               fence     [         GROUPS],
+    output release_order_t               fence     [         GROUPS],
     // Outside entries of the answered group that may still be in flight
     output logic                         kept_valid[OUTSIDE_SLOTS+1],
-    output release_entry_t               kept_entry[OUTSIDE_SLOTS+1]
+    output release_order_t               kept_entry[OUTSIDE_SLOTS+1]
 );
 
 
@@ -55,16 +55,16 @@ module nmt_release_buffer
   release_entry_t               entry_q       [GROUPS] [        DEPTH];
   logic           [ FILL_W-1:0] length_q      [GROUPS];
   logic           [COUNT_W-1:0] count_q       [GROUPS];
-  release_entry_t               fence_q       [GROUPS];
-  release_entry_t               last_q        [GROUPS];
+  release_order_t               fence_q       [GROUPS];
+  release_order_t               last_q        [GROUPS];
 
   // Entries outside the buffer that may still be in flight, each kept until
   // the answer to a given push. Past OUTSIDE_SLOTS they share one floor.
   logic                         slot_valid_q  [GROUPS] [OUTSIDE_SLOTS];
-  release_entry_t               slot_entry_q  [GROUPS] [OUTSIDE_SLOTS];
+  release_order_t               slot_entry_q  [GROUPS] [OUTSIDE_SLOTS];
   key_t                         slot_retire_q [GROUPS] [OUTSIDE_SLOTS];
   logic                         floor_valid_q [GROUPS];
-  release_entry_t               floor_min_q   [GROUPS];
+  release_order_t               floor_min_q   [GROUPS];
   key_t                         floor_retire_q[GROUPS];
 
   for (genvar g = 0; g < GROUPS; g++) begin : g_state_out
@@ -95,12 +95,12 @@ module nmt_release_buffer
   release_entry_t               push_new            [  DEPTH];
   logic           [ FILL_W-1:0] push_new_length;
   logic                         push_set_fence;
-  release_entry_t               push_fence;
+  release_order_t               push_fence;
   logic                         push_outside;
   logic                         push_new_before;
   logic                         push_dropped_before;
-  release_entry_t               push_outside_entry;
-  release_entry_t               push_last;
+  release_order_t               push_outside_entry;
+  release_order_t               push_last;
   logic                         push_new_last;
 
   always_comb begin
@@ -147,16 +147,16 @@ module nmt_release_buffer
 
     // The last entry of the buffer bounds the known part of the group
     push_set_fence = push_insert && (push_drop || !push_inside);
-    push_fence = push_drop ? push_spread[DEPTH-1] : push_entry;
+    push_fence = order_of(push_drop ? push_spread[DEPTH-1] : push_entry);
 
     // A dropped or unbuffered entry may still be on its way to the engine.
     // Only one that comes before the last entry of the group can hide
     // between reported entries. Both candidates are compared at once.
     push_last = last_q[push_group];
     push_new_last = (push_left_count == '0) || key_le(push_last.rank, push_entry.rank);
-    push_new_before = entry_before(push_entry, push_last);
-    push_dropped_before = entry_before(push_old[DEPTH-1], push_last);
-    push_outside_entry = push_drop ? push_old[DEPTH-1] : push_entry;
+    push_new_before = order_before(order_of(push_entry), push_last);
+    push_dropped_before = order_before(order_of(push_old[DEPTH-1]), push_last);
+    push_outside_entry = order_of(push_drop ? push_old[DEPTH-1] : push_entry);
     push_outside = (push_drop || !push_insert) && (push_left_count != '0) &&
         (push_drop ? push_dropped_before : push_new_before);
 
@@ -174,7 +174,7 @@ module nmt_release_buffer
   release_entry_t              merge_spread     [DEPTH+1];
   release_entry_t              merge_new        [  DEPTH];
   logic           [FILL_W-1:0] merge_new_length;
-  release_entry_t              merge_fence;
+  release_order_t              merge_fence;
 
   always_comb begin
     merge_old    = entry_q[merge_group];
@@ -198,10 +198,10 @@ module nmt_release_buffer
     end
     merge_new_length = merge_length - FILL_W'(merge_popped) + merge_take;
 
-    merge_fence      = merge_entry[0];
+    merge_fence      = order_of(merge_entry[0]);
     for (int unsigned j = 1; j < HEAD_N; j++) begin
       if (FILL_W'(j) + FILL_W'(1) == merge_take) begin
-        merge_fence = merge_entry[j];
+        merge_fence = order_of(merge_entry[j]);
       end
     end
   end
@@ -291,7 +291,7 @@ module nmt_release_buffer
 
         // Last entry of the group
         if (pushed && push_new_last) begin
-          last_q[g] <= push_entry;
+          last_q[g] <= order_of(push_entry);
         end
 
         // Outside entries, kept until the answer to the current push
@@ -307,7 +307,7 @@ module nmt_release_buffer
         if (pushed && push_outside && (slot_take == '0)) begin
           floor_valid_q[g]  <= 1'b1;
           floor_retire_q[g] <= push_entry.key;
-          if (!floor_keep || entry_before(push_outside_entry, floor_min_q[g])) begin
+          if (!floor_keep || order_before(push_outside_entry, floor_min_q[g])) begin
             floor_min_q[g] <= push_outside_entry;
           end
         end else begin

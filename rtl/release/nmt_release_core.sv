@@ -134,13 +134,13 @@ module nmt_release_core
   logic           [ FILL_W-1:0] merge_count;
   logic                         retire_en;
   logic                         kept_valid  [OUTSIDE_SLOTS+1];
-  release_entry_t               kept_entry  [OUTSIDE_SLOTS+1];
+  release_order_t               kept_entry  [OUTSIDE_SLOTS+1];
   logic                         head_valid  [         GROUPS];
   release_entry_t               head_entry  [         GROUPS];
   logic                         unknown     [         GROUPS];
   logic           [ FILL_W-1:0] group_length[         GROUPS];
   logic           [COUNT_W-1:0] group_count [         GROUPS];
-  release_entry_t               group_fence [         GROUPS];
+  release_order_t               group_fence [         GROUPS];
 
   nmt_release_buffer #(
       .GROUPS (GROUPS),
@@ -304,7 +304,7 @@ module nmt_release_core
 
   // An answered push brings every outside entry kept until it into the
   // engine, and so into this and later head reports.
-  release_entry_t fence;
+  release_order_t fence;
 
   assign retire_en = resp_valid_q && (resp_op_q == OL_PUSH);
   assign fence     = group_fence[resp_group_q];
@@ -322,10 +322,10 @@ module nmt_release_core
   always_comb begin
     for (int unsigned i = 0; i < RELEASE_HEAD_N; i++) begin
       known[i]       = HEAD_CNT_W'(i) < resp_head_count_q;
-      after_fence[i] = known[i] && entry_before(fence, resp_head_q[i]);
+      after_fence[i] = known[i] && order_before(fence, order_of(resp_head_q[i]));
       hidden[i]      = 1'b0;
       for (int unsigned k = 0; k <= OUTSIDE_SLOTS; k++) begin
-        if (kept_valid[k] && entry_before(kept_entry[k], resp_head_q[i])) begin
+        if (kept_valid[k] && order_before(kept_entry[k], order_of(resp_head_q[i]))) begin
           hidden[i] = 1'b1;
         end
       end

@@ -54,15 +54,29 @@ package nmt_release_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // List order: key first, then stamp, both wrap-safe. The id takes no part.
+  // Order fields of an entry, kept where the id is not needed
+  typedef struct packed {
+    key_t rank;
+    key_t key;
+  } release_order_t;
+
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic entry_before(input release_entry_t a, input release_entry_t b);
+  function automatic release_order_t order_of(input release_entry_t entry);
+    return '{rank: entry.rank, key: entry.key};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // List order: key first, then stamp, both wrap-safe. The id takes no part.
+  function automatic logic order_before(input release_order_t a, input release_order_t b);
     if (a.rank != b.rank) begin
       return key_lt(a.rank, b.rank);
     end
     return key_lt(a.key, b.key);
   endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic entry_before(input release_entry_t a, input release_entry_t b);
+    return order_before(order_of(a), order_of(b));
+  endfunction
 
   // Wrap-safe cycle compare, a precedes or equals b
   function automatic logic cycle_le(input cycle_t a, input cycle_t b);
