@@ -43,6 +43,9 @@ $(BUILD)/top/%/verilated.ok: $(TOP_TB_SOURCES) $(TOP_TB_HEADERS) $(TOP_RTL)
 	  { tail -40 $(@D)/build.log; echo "FAIL: top testbench build ($*)"; exit 1; }
 	@touch $@
 
+# The stamps are kept, so that a later make does not verilate again.
+.SECONDARY: $(BUILD)/top/reduced/verilated.ok $(BUILD)/top/full/verilated.ok
+
 $(BUILD)/top/%/Vnmt_top_tb: $(BUILD)/top/%/verilated.ok $(TOP_MODEL_C) $(wildcard dv/model/*.h)
 	@$(MAKE) --no-print-directory -C $(@D) -f Vnmt_top_tb.mk -j$(TOP_JOBS) $(TOP_CXX_OPT) \
 	  Vnmt_top_tb >> $(@D)/build.log 2>&1 || \
