@@ -150,8 +150,9 @@ Ranks and keys compare wrap-safe. Key a precedes or equals key b when
 that holds and a differs from b. The later of a and b is b when a precedes
 or equals b, and a otherwise. Callers keep the ranks and keys of one parent,
 and the key of a request on it, within 2^23 of each other, so these compares
-are consistent. An id is listed at most once in an instance at any time.
-Results under a broken precondition are undefined.
+are consistent. An id is listed at most once in an instance at any time,
+and an id that an operation removes is pushed again only after that
+operation's response. Results under a broken precondition are undefined.
 
 4.2 Operations
 --------------

@@ -54,9 +54,12 @@ Group                       Status
 ``test-model-*``            Run in make test (fluid, bucket, ref, random, dpi)
 ``test-top-*``              The tests of sections 4 and 7 that are named with a
                             make target run in make test against the reference
-                            model. Tests of the remove, move, reweight, re-rate
-                            and flush commands fail until those commands are
+                            model. Tests that move a flow fail until move is
                             built (known issues)
+``formal-*``                formal-pool, formal-olist-dec and formal-olist pass
+                            outside make test, formal-sim runs in it, and
+                            formal-sim-push-early fails outside the engine's
+                            caller rule (section 11.3)
 rate-olist                  Runs outside make test and prints its figures
 rate-top                    Runs in make test at the reduced size with its
                             three variants, and rate-top-paced beside it, and
@@ -592,8 +595,141 @@ Reset                            Reset with a flow in each state
 10. Later checks
 ================
 
-Coverage (90% of lines and branches and every cover point above), formal
-proofs of the list invariants and of no loss (``make formal``), the mutant
-table (``make mutants``) and the gate-level test of the reduced build after
-``make pnr`` join once every unit runs at the top level. None of them exists
-yet.
+The mutant table runs in CI (``make mutants``). The formal proofs of the
+list invariants and of no loss (``make formal``, section 11) run outside it,
+because they take about 19 minutes of CPU time, and their SVA run on a random
+stream (formal-sim) is part of make test. Coverage (90% of lines and branches
+and every cover point above) and the gate-level test of the reduced build
+after ``make pnr`` do not exist yet.
+
+11. Formal proofs
+=================
+
+11.1 Harnesses
+--------------
+
+SymbiYosys proves the list invariants and the absence of loss on nmt_olist
+and nmt_pool at small sizes. Each harness drives its unit through the ports
+only, so the proofs hold for any internal structure that keeps the port
+behaviour of the Normanton-TM Ordered-List Engine, sections 3 and 4. The
+engine is built with the parameters in the following table.
+
+=============== ===== ==================================================
+Parameter       Value Reason
+=============== ===== ==================================================
+PARENTS         2     Operations on one parent overlap with another's
+ENTRIES         4     Smallest sublist the RTL accepts
+SLOTS           4     Smallest chain the RTL accepts, 8 entries a parent
+POOL_SIZE       10    2N / ENTRIES + PARENTS for N = 16
+BANKS           2     Smallest bank count
+HELD            4     Held descriptors
+LOC_DEPTH       8     Ids 0 to 7
+TAG_W           5     32 requests in flight
+=============== ===== ==================================================
+
+The inputs of the list harness are free in every cycle. A request register
+per port loads a new request only when the port is idle or its request is
+accepted, so that a request stays stable until its transfer (section 3.2).
+Ranks and keys are a common base, chosen freely in the reset cycle, plus a
+3-bit offset, so every compare of one parent stays within half the key range
+while the base lets keys wrap through zero. A loaded request is dropped when
+it would break a caller rule:
+
+* an id is pushed only when it is not listed and no earlier request that
+  removes it is still waiting for its response (the parameter
+  ``PUSH_EARLY`` relaxes this to request order);
+* a tag is used only when no request with that tag is in flight;
+* ``dec_pend_eligible`` is high exactly when ``dec_pend_key`` precedes or
+  equals ``dec_key``.
+
+The reference lists apply each accepted request at once, in request order,
+as section 4.2 defines them, and keep the expected status, entry and
+clamped key by tag until the response. One id, chosen freely in the reset
+cycle, is tracked on its own for the loss and order properties. Reset is
+asserted in the first cycle only.
+
+The pool harness takes a sublist only when ``alloc_ready`` is high and frees
+only sublists that it holds, with a free choice of avoided banks. It runs
+with ``POOL_SIZE`` = 8 and two banks.
+
+11.2 Properties
+---------------
+
+Each property is written twice: as an immediate assertion for sby, and as
+concurrent SVA in nmt_olist_fv_sva, which make formal-sim binds to the same
+harness in Verilator. The properties are listed in the following table.
+Every one of them is checked only after ``init_done``.
+
+==================== ===========================================================
+Property             Holds in every cycle
+==================== ===========================================================
+a_response_known     A response carries the tag, operation and parent of a
+                     request in flight
+a_one_accept         The two ports never accept in the same cycle
+a_result             Status, entry and clamped key equal the reference
+a_chosen_once        The tracked id is returned only by the request that
+                     removes it in the reference, so never twice and never when
+                     it was not pushed
+a_chosen_kept        The request that removes the tracked id returns it, with
+                     its rank and key
+a_order              No OK decision returns an entry while the tracked id is
+                     listed on the parent, ranks strictly before it and is
+                     eligible under the returned clamped key
+a_progress           A DEQ or PUSH_DEQ without a pending set on a parent holding
+                     an entry (the pushed one included) returns one
+a_offered_in_range   The pool offers only pointers below POOL_SIZE
+a_offered_free       The pool never offers a sublist that is in use
+a_counts_conserved   ``free_count`` plus the sublists in use equals POOL_SIZE
+a_ready_when_free    ``alloc_ready`` is high only while ``free_count`` is not zero
+==================== ===========================================================
+
+11.3 Runs
+---------
+
+The runs are listed in the following table. A run passes only when sby
+reports PASS. A time-out (30 minutes a run), an error or an undecided result
+fails the target. Memories are mapped to flops before the list proofs,
+because the solvers handle the unrolled flops faster than the array theory.
+
+===================== ================== ========== ========================== ==========
+Target                Engine             Depth      Harness                    CPU time
+===================== ================== ========== ========================== ==========
+formal-pool           abc pdr            Unbounded  Pool, POOL_SIZE 8, 2 banks 306 s
+formal-olist-dec      abc bmc3           35 steps   Decision port only, ids 0  375 s
+                                                    to 3, 2-bit key offsets
+formal-olist          abc bmc3           32 steps   Both ports, ids 0 to 7,    439 s
+                                                    3-bit key offsets
+formal-sim            Verilator, 3 seeds 40,000     Both ports, SVA checker    1 s a seed
+                                         cycles
+formal-sim-push-early Verilator, 3 seeds 40,000     As formal-sim, with an id  1 s a seed
+                                         cycles     pushed again once its
+                                                    removal is accepted
+===================== ================== ========== ========================== ==========
+
+The three proofs pass, and make formal takes about 19 minutes of CPU time
+in sequence. Each bounded step beyond the response of the first request
+costs more than the one before (about 2 minutes at step 31 of
+formal-olist), so deeper runs are left out of make formal.
+
+In the list proofs ``init_done`` rises in step 11, the first request is
+accepted in step 12, and an idle engine answers it 14 cycles later. Depth 32
+therefore covers a push and a second request on the same parent two cycles
+later, with both responses when the second one waits no more than 3 cycles
+on the first, and depth 35 allows a wait of 6 cycles. A request that waits
+on a dirty sublist of the request before it usually waits longer, so most
+same-parent pairs are checked only up to their acceptance and the response
+of the first. No cover run measures which pairs are reached. The depths do
+not reach a full parent (status FULL needs nine pushes on one parent) or a
+response after a split or a merge. The random runs reach them.
+
+formal-sim-push-early fails (seed 2) because an EXTRACT returns ABSENT for
+an id that was pushed on one parent while an older DEQ_HEAD that removed
+the same id from another parent was still in flight. The Normanton-TM
+Ordered-List Engine specification, section 4.1, requires callers to push an
+id again only after the response of its removal, no caller in the design
+does otherwise, and formal-sim, which follows that rule, passes. The run is
+kept outside make test to show what the rule guards against.
+
+Not covered by these proofs: head reports, the 256-cycle response limit,
+the maintenance share, reset in mid-traffic, and the release-list
+instance (``LOC_EN`` = 0).
