@@ -155,8 +155,9 @@ that test.
      - Commands act on the flow where it is: a parked flow is taken out of
        its slot in order with the refill, and add refuses a flow that is not
        free (specification section 5.4).
-     - test-top-move fails, because move and remove are not built (known
-       issues).
+     - test-top-move fails, because move is not built. Its first part, a
+       committed head removed and added again to another tenant, passes
+       (known issues).
    * - R13
      - The queue manager reports an arrival for a flow whose grant is still in
        the grant FIFO. Treated as the end of service, the unflagged event
@@ -189,8 +190,9 @@ that test.
        its next flow or goes inactive and is re-keyed. Only a flow already
        granted waits for its post-grant event, which then ends the flow
        (specification section 5.4).
-     - test-top-withdraw and test-top-flush fail, because remove and flush
-       are not built (known issues).
+     - test-top-withdraw passes its remove of a committed head under pause
+       and then fails on move, and test-top-flush fails on the time of the
+       flush result (known issues).
    * - R16
      - A flow is moved from a tenant whose V_t is far ahead of the new
        tenant's. It keeps its old finish tag, so it waits until the new V_t
@@ -201,7 +203,8 @@ that test.
        its start tag is computed. A tenant that changes class is rebased the
        same way against V_c, and an added flow starts at its tenant's V_t
        (specification section 6.12).
-     - test-top-move fails, because move is not built (known issues).
+     - test-top-move and test-top-inflight-cmd fail, because move is not
+       built (known issues).
    * - R17
      - Successive winners of one class lie in different sublists of one parent
        with mixed weights. Each class decision depends on the previous one's
@@ -233,8 +236,9 @@ that test.
        it until then. A waiting tenant that loses its last flow stays waiting
        with no head, and its release makes it inactive (specification sections
        5.4 and 6.10).
-     - test-top-cmd-states and test-top-flush fail, because remove and flush
-       are not built (known issues).
+     - Built, but not reached: test-top-cmd-states stops after its moves,
+       before its waiting-flow part, and test-top-flush fails on the time of
+       the flush result (known issues).
    * - R20
      - A tenant already holds 1,024 flows and one more is added or moved to
        it. The PUSH into its flow list returns FULL and the flow is lost
@@ -327,9 +331,9 @@ that test.
        and no clamp is kept. The granted flow of a deferred tenant is in
        service for every command, and the deferral ends at its post-grant
        event in every case (specification sections 5.4 and 6.5).
-     - test-top-deferral passes. The command cases (test-top-inflight-cmd,
-       test-top-withdraw, test-top-flush) wait for the remove, move and flush
-       commands (known issues).
+     - test-top-deferral passes. Remove and flush of a deferred tenant's
+       flow are built but not reached, because test-top-cmd-states and
+       test-top-inflight-cmd stop at their first move (known issues).
    * - R28
      - Eight tenants share class 0 and one holds 90% of its weight. The
        refill delay lets it take at most one grant every N_REF cycles, fewer
@@ -351,7 +355,8 @@ that test.
      - Critical
      - EXTRACT matches its id against a table of the ids moved by
        operations in flight (engine specification, section 6.4).
-     - test-olist-split-borrow passes on the present engine, whose EXTRACT
+     - test-olist-split-borrow and test-olist-narrow-split-borrow pass on the
+       present engine, whose EXTRACT
        waits for the older operations on its parent. The variant of an
        EXTRACT three slots after the move is fixed in the description, where
        moved ids are kept three cycles past the location write.
@@ -373,9 +378,11 @@ that test.
      - Six kept minimums ordered by key and chain position, refilled every
        cycle, and every dirty sublist taken as a clamp candidate (engine
        specification, section 6.6).
-     - test-olist-clamp-dirty and test-olist-clamp-round pass, with the same
-       limit as R29. The present engine makes a clamped decision wait while
-       any sublist of its parent is dirty. The lane budget of the class
+     - test-olist-clamp-dirty, test-olist-narrow-clamp-dirty and
+       test-olist-clamp-round pass, with the same limit as R29. The present
+       engine makes a clamped decision wait only when the sublist of the
+       smallest stale minimum is dirty or an older operation pushes under the
+       clamped key, and the kept set is not built. The lane budget of the class
        stream is fixed in the description: a dirty sublist is a clamp lane
        only when its lowest possible minimum can reach the clean kept
        minimum.

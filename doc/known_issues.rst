@@ -33,7 +33,13 @@ runs in make test and is reported there without failing the run.
        the initial burst of 4,096 first events of make rate-top lasts until
        about cycle 214,500. Coalesced events no longer reach the sequencer:
        make rate-evt-coalesced, where every later event is coalesced, issues
-       122 grants in its window with evt_ready never low.
+       122 grants in its window with evt_ready never low. The sequencer's
+       cycle profile (+sched_profile on make rate-top, uniform variant)
+       gives 88.5 cycles a grant: post-grant event jobs 23.2 (12.1 of them
+       waiting for the tag unit), refill outcome jobs 15.1, decision
+       completion 4.8, refill results 2.0, write-backs 3.0, job starts 5.5,
+       waiting for the tenant list's answer 18.2, for another outstanding
+       tenant-list request 8.3, for the class charge 5.5, other waits 2.8.
    * - Release bound
      - Missed. A paced flow or shaped tenant is decided 20 to 330 cycles after
        the bound of specification section 6.11 (about 13 cycles after its
@@ -148,24 +154,31 @@ runs in make test and is reported there without failing the run.
        in service, and a rate set while the flow is in service is used for
        the advance of the frame already granted, one grant early.
    * - List engine rate
-     - Missed. make rate-olist measures 0.031 operations per cycle for the
-       mixed-weight stream and 0.048 for the clamp-heavy stream on one parent
-       against 0.5, and 0.614 over 64 parents against 1.0 (0.383 before the
-       held descriptors). The first step of the pipeline of the Normanton-TM
-       Ordered-List Engine specification, section 6, is built: held
-       descriptor rows updated in place by pointer, dirty sublists and one
-       compare lane. An operation that would read a dirty sublist is sent
-       back to issue with its younger operations on the same parent, and each
-       cycle of that wait is counted (perf_hazard_stall). Forwarded rows, the
+     - Missed. make rate-olist measures 0.032 operations per cycle for the
+       mixed-weight stream and 0.050 for the clamp-heavy stream on one parent
+       against 0.5, and 0.631 over 64 parents against 1.0 (0.031, 0.048 and
+       0.614 before the stale-minimum bound, 0.383 over 64 parents before the
+       held descriptors). Built from the pipeline of the Normanton-TM
+       Ordered-List Engine specification, section 6: held descriptor rows
+       updated in place by pointer, dirty sublists, one compare lane, and the
+       lower bound on the minimum key of dirty sublists, so that a clamped
+       decision waits only when the sublist of the smallest stale minimum is
+       dirty or an older operation pushes under its key. An operation that
+       would read a dirty sublist is sent back to issue with its younger
+       operations on the same parent and re-issues when the youngest older
+       operation on its parent reaches the last stage; each cycle of that
+       wait is counted (perf_hazard_stall). In the mixed stream about half of
+       the operations still take a second pass. Forwarded rows, the
        pre-edit row of the operation ahead, more lanes, the moved-id table,
        the freed-sublist hold, fix-ups, kept minimums with the clamp in the
        same pass and sorted key arrays are not built (section 7 of the engine
        specification lists each). The one-parent streams need the forwarded
        rows and kept minimums to gain.
    * - List engine file size and timing
-     - nmt_olist.sv holds about 1,180 lines and is not split. The sublist
-       lookup of the last stage is a 32-way pointer compare in the same
-       cycle as the held descriptor update and has not been timed.
+     - nmt_olist is split into eight modules, the largest (nmt_olist.sv)
+       with about 560 lines of logic. The sublist lookup of the last stage is
+       a 32-way pointer compare in the same cycle as the held descriptor
+       update and has not been timed.
    * - List engine size
      - Missed after two attempts. The reduced flow-list instance synthesizes
        to 525,297 cells with 66,799 flip-flops and 352 RAM macros
@@ -218,7 +231,16 @@ runs in make test and is reported there without failing the run.
        from unknown state in Icarus.
    * - Layout of the main path
      - make pnr has not been run on a build that holds the main path.
-   * - Formal and coverage
-     - Not yet in the flow. The list invariants are checked by concurrent
-       assertions in simulation only, and no SymbiYosys proof or coverage
-       target exists.
+   * - Formal proofs outside CI
+     - make formal proves the list engine's results, loss, order and
+       progress at depths 32 and 35 (bounded) and the pool's conservation
+       (unbounded), and takes about 19 minutes of CPU time, so it runs
+       outside CI. Its SVA run on a random stream (formal-sim) is in make
+       test. The bounded depths check most same-parent request pairs only
+       up to the first response, and reach no full parent, split or merge
+       (Normanton-TM Test Plan, section 11.3). formal-sim-push-early shows
+       that the engine loses an id pushed again before its removal's
+       response, which the engine specification forbids callers to do.
+   * - Coverage
+     - No coverage target exists. The line, branch and cover-point figures
+       are not measured.
