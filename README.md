@@ -33,8 +33,8 @@ failing test and every missed target.
 |---|---|
 | nmt_evt | Built, in the top; events checked and coalesced in their visibility cycle |
 | nmt_sched | Built, in the top; logical-order sequencer with a refill unit beside it (no decision pipeline yet) |
-| nmt_ctl | Built, in the top; configure tenant and add flow have effects, the other commands are refused |
-| nmt_olist, nmt_pool | Built, in the top as flow and tenant lists and in the release list, own testbench against a C sorted-list model; held descriptors and dirty sublists with one compare lane |
+| nmt_ctl | Built, in the top; configure tenant, add and remove flow, flow and tenant weight and rate, and flush have effects (in the scheduler's command job); move flow is refused |
+| nmt_olist, nmt_pool | Built, in the top as flow and tenant lists and in the release list, own testbench against a C sorted-list model and SymbiYosys proofs at small sizes; held descriptors and dirty sublists with one compare lane |
 | nmt_release | Built, in the top, own testbench |
 | nmt_csr, nmt_root, nmt_flowtab, nmt_vtime, nmt_shaper | Built, in the top, unit tests |
 | nmt_ram_1r1w, nmt_fifo, nmt_sync | Built, unit tests |
@@ -71,9 +71,10 @@ slot for the block.
 | Block grants per slot, 4,096 flows over 64 tenants | `make rate-top` | 0.0219 uniform, 0.0218 one tenant, 0.0219 dominant, target 1.0 missed |
 | Block grants per slot, a quarter of the flows paced | `make rate-top-paced` | 0.0202, target 1.0 missed |
 | Block grants in a window of coalesced events, 64 flows | `make rate-evt-coalesced` | 122 grants, evt_ready never low |
-| List-engine operations per cycle, one parent, mixed weights | `make rate-olist` | 0.031, target 0.5 missed |
-| List-engine operations per cycle, one parent, clamp-heavy | `make rate-olist` | 0.048, target 0.5 missed |
-| List-engine operations per cycle, 64 parents | `make rate-olist` | 0.614, target 1.0 missed |
+| List-engine operations per cycle, one parent, mixed weights | `make rate-olist` | 0.032, target 0.5 missed |
+| List-engine operations per cycle, one parent, clamp-heavy | `make rate-olist` | 0.050, target 0.5 missed |
+| List-engine operations per cycle, 64 parents | `make rate-olist` | 0.631, target 1.0 missed |
+| List-engine and pool proofs at small sizes | `make formal` | Results, loss, order and progress bounded at 32 and 35 steps, pool conservation unbounded, all pass (about 19 minutes of CPU time, outside CI) |
 | Reduced flow-list engine after synthesis | `make synth-unit-olist` | 525,297 cells, 66,799 flops, 352 macros (before the held descriptors; timing not reported), target 250,000 cells missed |
 | Release list without its engine (64 tenants), slow corner after synthesis | `make synth-unit-release` | 176,478 cells, -1,275.0 ps, timing at 425 MHz missed |
 | Register file, slow corner after synthesis | `make synth-unit-csr` | 33,813 cells, +714.0 ps |
@@ -97,6 +98,7 @@ C compiler. The OpenROAD flow is needed only for `make synth` and `make pnr`.
 | `make elab` | Yosys elaboration with checks for latches, loops and undriven or multiply driven nets |
 | `make test` | Every self-checking unit and top-level test |
 | `make mutants` | Planted-fault runs from `dv/mutants/mutants.tsv` |
+| `make formal` | SymbiYosys proofs of the list engine and the pool at small sizes (outside CI) |
 | `make synth` | Full-size synthesis and timing on ASAP7 |
 | `make pnr` | Reduced-size layout on ASAP7 (outside CI) |
 
