@@ -137,22 +137,26 @@ runs in make test and is reported there without failing the run.
      - Fails because the flush result comes later than the test polls for
        it (flush result time, above).
    * - test-release-engine-group, test-release-engine-tenant
-     - Fail. With the list engine RTL, releases of a burst of one group (1,024
-       flows, or 64 tenants, due in one ns) fall behind their visibility
-       cycles after the 16 buffered entries, because successive DEQ_HEADs on
-       one parent all use its first sublist and stay serialized until
-       forwarded rows exist, while the unit needs a DEQ_HEAD answered within
-       26 cycles. The same bursts pass on the engine model
-       (test-release-group, test-release-tenant) and at the top
-       (test-top-release-flows, test-top-release-tenants). The release order
-       is never wrong, only late.
+     - Fail. With the list engine RTL the unit takes only part of a
+       one-group burst (1,024 flows, or 64 tenants, due in one ns) before
+       its due time, because successive pushes and DEQ_HEADs on one parent
+       stay serialized until forwarded rows exist, so the testbench reports
+       the entries it could not offer in time (889 of 1,024 flows, 15 of 64
+       tenants) and the releases that follow from them. The same bursts pass
+       on the engine model (test-release-group, test-release-tenant) and at
+       the top (test-top-release-flows, test-top-release-tenants). The
+       releases that are made come in order.
    * - Release list timing and size
-     - Missed. make synth-unit-release (the unit without the list engine,
-       reduced size) gives 176,478 cells and 13,090 flops with worst setup
-       slack -1,275.0 ps at the slow corner and 8,106 failing endpoints at
-       425 MHz. The worst path runs from the pushed release time to the
-       group-buffer insert. The list-time step and the multiply of the time
-       history of nmt_sched are not timed.
+     - Missed by 10.4 ps after two attempts. make synth-unit-release (the
+       unit without the list engine, reduced size) gives 178,271 cells and
+       12,485 flops with worst setup slack -10.4 ps at the slow corner and
+       one failing endpoint at 425 MHz, the unit's perf_push output (176,478
+       cells, 13,090 flops and -1,275.0 ps with 8,106 failing endpoints
+       before the push intake was registered, the list-time stop checks
+       moved beside the selector's final compare and the visibility compare
+       freed of its add). The head-report merge still holds a compare, a
+       count and two 16-way alignments in one cycle. The list-time step and
+       the multiply of the time history of nmt_sched are not timed.
    * - Release routes not covered
      - The pacing advance of a grant is applied at the flow's post-grant
        event, which is exact unless the pacing rate changes while the flow is

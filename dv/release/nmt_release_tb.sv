@@ -296,6 +296,16 @@ module nmt_release_tb;
     if (rel_ref_pending() != 0) fail($sformatf("%0d entries never released", rel_ref_pending()));
   endtask
 
+  // A burst entry is offered only while its due time is ahead, so a burst
+  // that the unit cannot take in time ends the wait with a failure.
+  task automatic wait_burst();
+    while (burst_ids.size() != 0 && time_ns < burst_due) @(posedge clk);
+    if (burst_ids.size() != 0) begin
+      fail($sformatf("%0d burst entries not accepted before their due time", burst_ids.size()));
+      burst_ids.delete();
+    end
+  endtask
+
   task automatic plan_burst(input release_kind_e kind, input int count, input int stride,
                             input int first, input longint unsigned ahead);
     burst_ids.delete();
@@ -340,7 +350,7 @@ module nmt_release_tb;
         burst_mix = $test$plusargs("mix");
         plan_burst(REL_FLOW, CHILDREN_PER_GROUP, FLOW_GROUPS, 0, burst_mix ? 64'd9000 : 64'd4000);
         ops = 1_000_000;
-        while (burst_ids.size() != 0) @(posedge clk);
+        wait_burst();
         ops = burst_mix ? pushed + 3000 : pushed;
         while (pushed < ops) @(posedge clk);
         drain();
@@ -349,7 +359,7 @@ module nmt_release_tb;
         // Every tenant due in one ns
         plan_burst(REL_TENANT, NUM_TENANTS, 1, 0, 64'd400 + 64'(3 * NUM_TENANTS));
         ops = 1_000_000;
-        while (burst_ids.size() != 0) @(posedge clk);
+        wait_burst();
         ops = pushed;
         drain();
       end

@@ -76,7 +76,7 @@ slot for the block.
 | List-engine operations per cycle, 64 parents | `make rate-olist` | 0.631, target 1.0 missed |
 | List-engine and pool proofs at small sizes | `make formal` | Results, loss, order and progress bounded at 32 and 35 steps, pool conservation unbounded, all pass (about 19 minutes of CPU time, outside CI) |
 | Reduced flow-list engine after synthesis | `make synth-unit-olist` | 525,297 cells, 66,799 flops, 352 macros (before the held descriptors; timing not reported), target 250,000 cells missed |
-| Release list without its engine (64 tenants), slow corner after synthesis | `make synth-unit-release` | 176,478 cells, -1,275.0 ps, timing at 425 MHz missed |
+| Release list without its engine (64 tenants), slow corner after synthesis | `make synth-unit-release` | 178,271 cells, -10.4 ps (one endpoint, the perf_push output), timing at 425 MHz missed |
 | Register file, slow corner after synthesis | `make synth-unit-csr` | 33,813 cells, +714.0 ps |
 | Tag unit (64 tenants), slow corner after synthesis | `make synth-unit-vtime` | 65,191 cells, +668 ps |
 | Shaper unit (64 tenants), slow corner after synthesis | `make synth-unit-shaper` | 53,412 cells, +837 ps |
