@@ -1115,27 +1115,33 @@ module nmt_sched
         end
       end
 
+      // The lookup port shows the last read until the answer is valid, and a
+      // stale removal flag there would turn the job into a freeing one.
       SQ_EV_RECORD: begin
-        status_q     <= ft_evt.lookup_rsp_status;
-        tenant_q     <= ft_evt.lookup_rsp_tenant;
-        tags_q       <= ft_evt.rekey_rsp_tags;
-        served_len_q <= ft_evt.lookup_rsp_len;
-        freeing_q    <= ft_evt.lookup_rsp_status.remove_pending;
-        if (ft_evt.lookup_rsp_status.remove_pending) begin
-          status_q     <= '0;
-          event_kind_q <= EVENT_EMPTY;
+        if (ft_evt.lookup_rsp_valid) begin
+          status_q     <= ft_evt.lookup_rsp_status;
+          tenant_q     <= ft_evt.lookup_rsp_tenant;
+          tags_q       <= ft_evt.rekey_rsp_tags;
+          served_len_q <= ft_evt.lookup_rsp_len;
+          freeing_q    <= ft_evt.lookup_rsp_status.remove_pending;
+          if (ft_evt.lookup_rsp_status.remove_pending) begin
+            status_q     <= '0;
+            event_kind_q <= EVENT_EMPTY;
+          end
         end
       end
 
       SQ_RL_RECORD: begin
-        status_q    <= ft_evt.lookup_rsp_status;
-        tenant_q    <= ft_evt.lookup_rsp_tenant;
-        tags_q      <= ft_evt.rekey_rsp_tags;
-        event_q.len <= ft_evt.lookup_rsp_len;
-        freeing_q   <= ft_evt.lookup_rsp_status.remove_pending;
-        if (ft_evt.lookup_rsp_status.remove_pending) begin
-          status_q     <= '0;
-          event_kind_q <= EVENT_EMPTY;
+        if (ft_evt.lookup_rsp_valid) begin
+          status_q    <= ft_evt.lookup_rsp_status;
+          tenant_q    <= ft_evt.lookup_rsp_tenant;
+          tags_q      <= ft_evt.rekey_rsp_tags;
+          event_q.len <= ft_evt.lookup_rsp_len;
+          freeing_q   <= ft_evt.lookup_rsp_status.remove_pending;
+          if (ft_evt.lookup_rsp_status.remove_pending) begin
+            status_q     <= '0;
+            event_kind_q <= EVENT_EMPTY;
+          end
         end
       end
 
