@@ -128,11 +128,10 @@ runs in make test and is reported there without failing the run.
      - Fail at their first move, which completes with CMD_ERR_OPCODE where
        the specification gives CMD_OK (move not built). Their removes,
        reweights, re-rates and flushes before that point match the model.
-       After its failed moves test-top-cmd-states goes on with a state that
-       differs from the model's and stops on the scheduler checker's
-       event-kind assertion (an EMPTY event job for a flow held idle). That
-       stop has not been analysed and could hide a fault of the pending
-       removal path.
+       test-top-cmd-states also fails on the weight of a listed tenant
+       (status 0x6), on a paced flow decided 59 cycles after its release
+       bound, and at its end-of-test backlog check. These have not been
+       analysed.
    * - test-top-flush
      - Fails because the flush result comes later than the test polls for
        it (flush result time, above).
