@@ -366,8 +366,9 @@ def make_copy(folder):
         shutil.copy2(os.path.join(ROOT, name), target)
 
 
-def apply(folder, row):
-    """Returns the line changed, or None when the old text is gone."""
+def apply(folder, row, code=None):
+    """Puts the new text, or the code given, in place of the old text.
+    Returns the line changed, or None when the old text is gone."""
     path = os.path.join(folder, row["file"])
     if not os.path.exists(path):
         return None
@@ -382,7 +383,7 @@ def apply(folder, row):
     text = lines[number - 1]
     indent = text[:len(text) - len(text.lstrip())]
     comment = text.split("//", 1)[1] if "//" in text else None
-    lines[number - 1] = indent + row["new"] + (" //" + comment if comment else "\n")
+    lines[number - 1] = indent + (code or row["new"]) + (" //" + comment if comment else "\n")
     with open(path, "w") as handle:
         handle.writelines(lines)
     return number
@@ -506,27 +507,9 @@ def plant_schema(folder, rows):
     make_copy(folder)
     planted = []
     for row in rows:
-        path = os.path.join(folder, row["file"])
-        if not os.path.exists(path):
-            continue
-        with open(path) as handle:
-            lines = handle.readlines()
-        number = int(row["line"])
-        matches = [index for index, text in enumerate(lines) if code_part(text) == row["old"]]
-        if number - 1 not in matches:
-            if len(matches) != 1:
-                continue
-            number = matches[0] + 1
         code = schema_code(row["old"], row["new"], int(row["id"].lstrip("m")))
-        if code is None:
-            continue
-        text = lines[number - 1]
-        indent = text[:len(text) - len(text.lstrip())]
-        comment = text.split("//", 1)[1] if "//" in text else None
-        lines[number - 1] = indent + code + (" //" + comment if comment else "\n")
-        with open(path, "w") as handle:
-            handle.writelines(lines)
-        planted.append(row)
+        if code is not None and apply(folder, row, code) is not None:
+            planted.append(row)
     os.makedirs(os.path.join(folder, os.path.dirname(SELECT_FILE)), exist_ok=True)
     with open(os.path.join(folder, SELECT_FILE), "w") as handle:
         handle.write(SELECT_TEXT)
