@@ -552,8 +552,10 @@ def run(args):
     for test in sorted({row["test"] for row in shared}):
         log = os.path.join(build, "schema-%s.log" % test)
         if run_test(schema, test, log, args.timeout) != "pass":
-            print("shared copy fails %s with no mutant selected (see %s), so every "
-                  "top-level row gets a copy of its own" % (test, log))
+            print("shared copy fails %s with no mutant selected, so every top-level row "
+                  "gets a copy of its own. The end of %s:" % (test, log))
+            with open(log, errors="replace") as handle:
+                print("".join(handle.readlines()[-20:]).rstrip())
             shared = []
             break
     shared_ids = {row["id"] for row in shared}
