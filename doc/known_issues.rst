@@ -229,11 +229,11 @@ runs in make test and is reported there without failing the run.
        design, so its line is gone. m017 is waived as equivalent, with its
        reason in dv/mutants/waivers.tsv, and m021 is proved equivalent by eqy
        in every make mutants run. The rows of nmt_ctl and nmt_sched are
-       checked by top-level tests, so each of them rebuilds the top
-       testbench in make mutants. The scheduler rows m049 to m051 were run
-       once while the machine was loaded and timed out, which is no verdict.
-       make mutants now builds each top testbench with two compile jobs and
-       allows an hour per mutant, and its next run gives their verdict.
+       checked by top-level tests. They share one copy of the design, each
+       behind a run-time number, so that one top testbench build serves
+       them, and m050, whose line is the middle of a condition that cannot
+       be rewritten that way, builds its own. No new rows were drawn for the
+       command unit (nmt_sched_cmd.sv) or the split engine modules.
    * - Gate-level test
      - Not written. The routed netlist of make pnr has not been simulated
        from unknown state in Icarus.

@@ -260,7 +260,7 @@ def slang_args(folder, flist):
 
 
 def prove_equivalent(build, row, entry, timeout):
-    """Runs eqy between the unchanged copy and the mutant copy."""
+    """Runs eqy between the unchanged tree and the mutant copy."""
     top, flist, params = entry[0], entry[1], entry[2].split()
     work = os.path.join(build, row["id"] + "-eqy")
     shutil.rmtree(work, ignore_errors=True)
@@ -268,7 +268,7 @@ def prove_equivalent(build, row, entry, timeout):
     config = os.path.join(work, "equiv.eqy")
     generics = " ".join("-G " + item for item in params)
     with open(config, "w") as handle:
-        for side, folder in (("gold", os.path.join(build, "baseline")),
+        for side, folder in (("gold", ROOT),
                              ("gate", os.path.join(build, row["id"]))):
             handle.write("[%s]\n" % side)
             handle.write("read_slang %s --top %s %s\n" % (
