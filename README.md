@@ -80,7 +80,7 @@ slot for the block.
 | Register file, slow corner after synthesis | `make synth-unit-csr` | 33,813 cells, +714.0 ps |
 | Tag unit (64 tenants), slow corner after synthesis | `make synth-unit-vtime` | 65,191 cells, +668 ps |
 | Shaper unit (64 tenants), slow corner after synthesis | `make synth-unit-shaper` | 53,412 cells, +837 ps |
-| Planted faults | `make mutants` | 37 rows. Last full run (before the last line moves): 35 killed, m017 waived, m021 proved equivalent by eqy; the top-level rows ran in one shared build (m050 in its own). m049, whose line had moved, was killed in the shared build in an earlier run of this landing |
+| Planted faults | `make mutants` | 37 rows. Last full run (before the last line moves): 34 killed, m017 waived, m021 proved equivalent by eqy; the top-level rows ran in one shared build (m050 in its own). m049, whose line had moved, was killed in the shared build in an earlier run of this landing |
 
 `make synth` and `make pnr` were last run on a build whose top held only the
 register file and the root (14,682 cells after synthesis, and a routed layout
