@@ -147,6 +147,8 @@ class nmt_test_cmd_states extends nmt_cmd_test_base;
     add(listed, tenant_cmd, INV_WEIGHT_ONE, CMD_OK, "listed flow of the listed tenant");
     collect();
     backlog_in_order('{head, listed}, 2);
+    // Doubling the weight needs room under the sigma rule of class 2
+    set_class_sigma(2, scenario_sigma(scenario_weight(INV_WEIGHT_ONE / 2)));
     set_tenant_weight(tenant_cmd, INV_WEIGHT_ONE / 2, CMD_OK, "weight of a listed tenant");
     set_tenant_rate(tenant_cmd, 0, 0, 0, CMD_OK, "rate of a listed tenant");
     flush(tenant_cmd, CMD_OK, "flush of a listed tenant");
