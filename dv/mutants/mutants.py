@@ -546,33 +546,39 @@ def run(args):
         if run_test(ROOT, test, log, args.timeout) != "pass":
             sys.exit("baseline %s does not pass, see %s" % (test, log))
 
-    # The shared copy of the top-level rows is built by its own baseline runs.
+    # The top-level rows share one copy, which is built by its own baseline
+    # runs beside the rows that need no top testbench. The shared rows start
+    # once those runs pass.
     schema = os.path.join(build, "schema")
     shared = plant_schema(schema, [row for row in rows if is_top_level(row)])
-    for test in sorted({row["test"] for row in shared}):
-        log = os.path.join(build, "schema-%s.log" % test)
-        if run_test(schema, test, log, args.timeout) != "pass":
-            print("shared copy fails %s with no mutant selected, so every top-level row "
-                  "gets a copy of its own. The end of %s:" % (test, log))
-            with open(log, errors="replace") as handle:
-                print("".join(handle.readlines()[-20:]).rstrip())
-            shared = []
-            break
     shared_ids = {row["id"] for row in shared}
 
-    def job(row):
-        if row["id"] in shared_ids:
-            return run_schema_row(schema, build, row, args.timeout)
-        return run_mutant(build, row, args.timeout)
+    def schema_passes():
+        for test in sorted({row["test"] for row in shared}):
+            log = os.path.join(build, "schema-%s.log" % test)
+            if run_test(schema, test, log, args.timeout) != "pass":
+                print("shared copy fails %s with no mutant selected, so every top-level row "
+                      "gets a copy of its own. The end of %s:" % (test, log))
+                with open(log, errors="replace") as handle:
+                    print("".join(handle.readlines()[-20:]).rstrip())
+                return False
+        return True
 
     # Rows that rebuild the top testbench start first.
-    order = sorted(range(len(rows)),
-                   key=lambda index: not (is_top_level(rows[index])
-                                          and rows[index]["id"] not in shared_ids))
-    verdicts = [None] * len(rows)
+    own = sorted((row for row in rows if row["id"] not in shared_ids),
+                 key=lambda row: not is_top_level(row))
+    outcomes = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for index, outcome in zip(order, pool.map(lambda index: job(rows[index]), order)):
-            verdicts[index] = outcome
+        schema_built = pool.submit(schema_passes)
+        for row in own:
+            outcomes[row["id"]] = pool.submit(run_mutant, build, row, args.timeout)
+        use_schema = schema_built.result()
+        for row in shared:
+            if use_schema:
+                outcomes[row["id"]] = pool.submit(run_schema_row, schema, build, row, args.timeout)
+            else:
+                outcomes[row["id"]] = pool.submit(run_mutant, build, row, args.timeout)
+        verdicts = [outcomes[row["id"]].result() for row in rows]
 
     # A survivor listed for eqy counts only when its proof succeeds.
     equivalent = read_equivalent()
