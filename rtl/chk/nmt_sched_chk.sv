@@ -81,17 +81,35 @@ module nmt_sched_chk
     input seq_state_e  state,
     input logic        take_result,
     input logic        take_continue,
-    input logic        take_resume,
     input logic        take_outcome,
     input logic        take_release,
     input logic        take_event,
     input event_kind_e take_event_kind,
     input logic        answer_wait,
     input logic        interlock_wait,
+    input logic        lane_wait,
     input logic        charge_wait,
     input logic        refill_late,
     input logic        class_offered,
-    input logic        tenants_quiet
+    input logic        tenants_quiet,
+
+    // Event lane
+    input event_state_e lane_state,
+    input lane_wait_e   lane_wait_reason,
+    input logic         lane_busy,
+    input logic         lane_settled,
+    input logic         lane_heavy,
+    input logic         lane_listed,
+    input class_id_t    lane_class,
+    input tenant_id_t   lane_tenant,
+    input logic         lane_hold,
+    input logic         lane_table_read,
+    input logic         lane_push,
+    input logic         lane_order_hold,
+    input logic         seq_job,
+    input tenant_id_t   seq_tenant,
+    input logic         take_job,
+    input class_id_t    decision_class
 );
 
   function automatic logic in_flight(input tenant_id_t probe);
@@ -144,6 +162,38 @@ module nmt_sched_chk
   assert property (@(posedge clk) disable iff (!rst_n) flows_rsp_valid && flows_rsp_op == OL_PUSH |->
       flows_rsp_status == OLS_OK)
   else $error("flow list refused a push (status %0d)", flows_rsp_status);
+
+  // --------------------------------------------------------------------------
+  // Event lane interlocks
+  // --------------------------------------------------------------------------
+  // No sequencer job and no decision starts while a lane job is heavy, and a
+  // decision never starts beside a light job on a listed tenant of its class.
+  a_lane_heavy :
+  assert property (@(posedge clk) disable iff (!rst_n) take_job && lane_busy |->
+      lane_settled && !lane_heavy)
+  else $error("sequencer job started beside a heavy event lane job");
+
+  a_lane_class :
+  assert property (@(posedge clk) disable iff (!rst_n) take_decision && lane_busy |->
+      !(lane_listed && (lane_class == decision_class)))
+  else $error("decision of class %0d beside an event job on a listed tenant", decision_class);
+
+  a_lane_command :
+  assert property (@(posedge clk) disable iff (!rst_n) take_command |-> !lane_busy)
+  else $error("command started beside an event lane job");
+
+  // The lane reads a tenant record only when no refill, decision or
+  // sequencer job holds the tenant.
+  a_lane_tenant :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_table_read |-> !lane_hold && !in_flight(
+      lane_tenant
+  ) && !(seq_job && (seq_tenant == lane_tenant)))
+  else $error("event lane read tenant %0d while it was held", lane_tenant);
+
+  // Pushes into the tenant and release lists follow logical order.
+  a_lane_order :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_push |-> !lane_order_hold)
+  else $error("event lane pushed ahead of an older sequencer job");
 
   // --------------------------------------------------------------------------
   // Refills beside the sequencer
@@ -292,11 +342,14 @@ module nmt_sched_chk
   // PROFILE_INTERVAL cycles.
   localparam int unsigned PROFILE_INTERVAL = 10000;
   localparam int unsigned STATES = 1 << $bits(seq_state_e);
+  localparam int unsigned LANE_STATES = 1 << $bits(event_state_e);
+  localparam int unsigned LANE_WAITS = 1 << $bits(lane_wait_e);
 
   typedef enum int unsigned {
     IDLE_START,
     IDLE_ANSWER,
     IDLE_INTERLOCK,
+    IDLE_LANE,
     IDLE_CHARGE,
     IDLE_LATE,
     IDLE_NO_CLASS,
@@ -314,7 +367,6 @@ module nmt_sched_chk
     JOB_COUNT_CONTINUED,
     JOB_COUNT_EMPTY,
     JOB_COUNT_COMMAND,
-    JOB_COUNT_RESUME,
     JOB_COUNTS
   } job_count_e;
 
@@ -324,16 +376,19 @@ module nmt_sched_chk
   longint unsigned idle_cycles   [IDLE_REASONS];
   longint unsigned job_counts    [  JOB_COUNTS];
   longint unsigned grants_seen;
+  longint unsigned lane_cycles   [ LANE_STATES];
+  longint unsigned lane_waits    [  LANE_WAITS];
 
   initial profile_on = $test$plusargs("sched_profile");
 
   function automatic idle_reason_e idle_reason();
-    if (take_decision || take_command || take_result || take_continue || take_resume ||
-        take_outcome || take_release || take_event) begin
+    if (take_decision || take_command || take_result || take_continue || take_outcome ||
+        take_release || take_event) begin
       return IDLE_START;
     end
     if (answer_wait) return IDLE_ANSWER;
     if (interlock_wait) return IDLE_INTERLOCK;
+    if (lane_wait) return IDLE_LANE;
     if (!caught_up) return IDLE_INPUT;
     if (refill_late) return IDLE_LATE;
     if (!class_offered) return IDLE_NO_CLASS;
@@ -358,6 +413,18 @@ module nmt_sched_chk
         line = {line, $sformatf(" %s=%0d", seq_state_e'(index), state_cycles[index])};
       end
     end
+    line = {line, " lane"};
+    for (int unsigned index = 0; index < LANE_STATES; index++) begin
+      if (lane_cycles[index] != 0) begin
+        line = {line, $sformatf(" %s=%0d", event_state_e'(index), lane_cycles[index])};
+      end
+    end
+    line = {line, " lane_waits"};
+    for (int unsigned index = 1; index < LANE_WAITS; index++) begin
+      if (lane_waits[index] != 0) begin
+        line = {line, $sformatf(" %s=%0d", lane_wait_e'(index), lane_waits[index])};
+      end
+    end
     $display("%s", line);
   endtask
 
@@ -376,7 +443,8 @@ module nmt_sched_chk
       if (take_outcome) job_counts[JOB_COUNT_OUTCOME] <= job_counts[JOB_COUNT_OUTCOME] + 1;
       if (take_release) job_counts[JOB_COUNT_RELEASE] <= job_counts[JOB_COUNT_RELEASE] + 1;
       if (take_command) job_counts[JOB_COUNT_COMMAND] <= job_counts[JOB_COUNT_COMMAND] + 1;
-      if (take_resume) job_counts[JOB_COUNT_RESUME] <= job_counts[JOB_COUNT_RESUME] + 1;
+      lane_cycles[lane_state] <= lane_cycles[lane_state] + 1;
+      if (lane_busy) lane_waits[lane_wait_reason] <= lane_waits[lane_wait_reason] + 1;
       if (take_event) begin
         unique case (take_event_kind)
           EVENT_NEW:       job_counts[JOB_COUNT_NEW] <= job_counts[JOB_COUNT_NEW] + 1;
@@ -390,6 +458,8 @@ module nmt_sched_chk
         foreach (state_cycles[index]) state_cycles[index] <= 0;
         foreach (idle_cycles[index]) idle_cycles[index] <= 0;
         foreach (job_counts[index]) job_counts[index] <= 0;
+        foreach (lane_cycles[index]) lane_cycles[index] <= 0;
+        foreach (lane_waits[index]) lane_waits[index] <= 0;
         grants_seen <= 0;
       end
     end
@@ -422,81 +492,98 @@ endmodule
 
 `ifndef SYNTHESIS
 bind nmt_sched nmt_sched_chk u_sched_chk (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .init_done           (init_done),
-    .idle                (idle),
-    .take_decision       (take_decision),
-    .take_command        (take_command),
-    .caught_up           (caught_up),
-    .apply_hold          (ctl.apply_hold),
+    .clk(clk),
+    .rst_n(rst_n),
+    .init_done(init_done),
+    .idle(idle),
+    .take_decision(take_decision),
+    .take_command(take_command),
+    .caught_up(caught_up),
+    .apply_hold(ctl.apply_hold),
     .configure_same_class(configure_same_class),
-    .deferral_taken      (deferral_taken),
-    .event_lookup        (state_q == SQ_EV_RECORD && ft_evt.lookup_rsp_valid),
-    .event_kind          (event_kind_q),
-    .event_added         (ft_evt.lookup_rsp_status.added),
-    .event_state         (ft_evt.lookup_rsp_status.state),
-    .outcome_push        (outcome_push),
-    .outcome_in_ready    (outcome_in_ready),
-    .outcome_full        (outcome_full),
-    .outcome_empty       (outcome_empty),
-    .outcome_valid       (outcome_valid),
-    .command_full        (command_full),
-    .command_level       (command_level),
-    .command_empty       (command_empty),
-    .tenants_dec_valid   (tenants.dec_valid),
-    .tenants_dec_ready   (tenants.dec_ready),
-    .class_result        (class_result),
-    .tenants_rsp_status  (tenants.rsp_status),
-    .tenants_rsp_id      (tenants.rsp_entry.id),
-    .flows_rsp_valid     (flows.rsp_valid),
-    .flows_rsp_op        (flows.rsp_op),
-    .flows_rsp_status    (flows.rsp_status),
-    .vt_req_valid        (vt.req_valid),
-    .vt_req_ready        (vt.req_ready),
-    .sh_req_valid        (sh.req_valid),
-    .sh_req_ready        (sh.req_ready),
-    .grant_push          (evq.grant_push),
-    .grant_room          (evq.grant_room),
-    .phase_evt           (ft_evt.phase),
-    .phase_sched         (ft_sched.phase),
-    .phase_cmd           (ft_cmd.phase),
-    .ft_sched_init_done  (ft_sched.init_done),
-    .ft_cmd_init_done    (ft_cmd.init_done),
-    .refill_rsp_valid    (ft_sched.refill_rsp_valid),
-    .refill_rsp_tenant   (ft_sched.refill_rsp_tenant),
-    .tenant              (refill_tenant),
-    .lookup_rsp_valid    (ft_evt.lookup_rsp_valid),
-    .rekey_rsp_valid     (ft_evt.rekey_rsp_valid),
-    .refill_post         (refill_post),
-    .refill_post_tenant  (refill_request.tenant),
-    .refill_room         (refill_room),
-    .refill_valid        (u_refill.valid_q),
-    .refill_filled       (u_refill.filled_q),
-    .refill_fill         (state_q == SQ_DC_TENANT),
-    .refill_entry        (u_refill.entry_q),
-    .result_done         (result_done),
-    .record_tenant       (tenant_q),
-    .result_tenant       (result_q.tenant),
-    .decision_wait       (decision_wait),
-    .refill_port_wait    (refill_port_wait),
-    .refill_key_request  (refill_vt_valid && refill_vt_ready && refill_vt_wait),
-    .refill_key_answer   (vt.rsp_valid && (vt.rsp_ctx == CTX_W'(CTX_REFILL))),
-    .refill_list_request (refill_list_valid && refill_list_ready && refill_list_op == OL_DEQ),
-    .refill_list_answer  (flows.rsp_valid && (flows.rsp_op == OL_DEQ) && (flows.rsp_tag == '0)),
-    .state               (state_q),
-    .take_result         (take_result),
-    .take_continue       (take_continue),
-    .take_resume         (take_resume),
-    .take_outcome        (take_outcome),
-    .take_release        (take_release),
-    .take_event          (take_event),
-    .take_event_kind     (evq.event_head.kind),
-    .answer_wait         (dc_pending_q && !dc_answered_q && !tenants_done),
-    .interlock_wait      (interlock_wait),
-    .charge_wait         (charge_wait_q != '0),
-    .refill_late         (refill_late),
-    .class_offered       (root.take_valid && evq.grant_room),
-    .tenants_quiet       (tenants_quiet)
+    .deferral_taken(deferral_taken),
+    .event_lookup(lane_lookup),
+    .event_kind(lane_kind),
+    .event_added(ft_evt.lookup_rsp_status.added),
+    .event_state(ft_evt.lookup_rsp_status.state),
+    .outcome_push(outcome_push),
+    .outcome_in_ready(outcome_in_ready),
+    .outcome_full(outcome_full),
+    .outcome_empty(outcome_empty),
+    .outcome_valid(outcome_valid),
+    .command_full(command_full),
+    .command_level(command_level),
+    .command_empty(command_empty),
+    .tenants_dec_valid(tenants.dec_valid),
+    .tenants_dec_ready(tenants.dec_ready),
+    .class_result(class_result),
+    .tenants_rsp_status(tenants.rsp_status),
+    .tenants_rsp_id(tenants.rsp_entry.id),
+    .flows_rsp_valid(flows.rsp_valid),
+    .flows_rsp_op(flows.rsp_op),
+    .flows_rsp_status(flows.rsp_status),
+    .vt_req_valid(vt.req_valid),
+    .vt_req_ready(vt.req_ready),
+    .sh_req_valid(sh.req_valid),
+    .sh_req_ready(sh.req_ready),
+    .grant_push(evq.grant_push),
+    .grant_room(evq.grant_room),
+    .phase_evt(ft_evt.phase),
+    .phase_sched(ft_sched.phase),
+    .phase_cmd(ft_cmd.phase),
+    .ft_sched_init_done(ft_sched.init_done),
+    .ft_cmd_init_done(ft_cmd.init_done),
+    .refill_rsp_valid(ft_sched.refill_rsp_valid),
+    .refill_rsp_tenant(ft_sched.refill_rsp_tenant),
+    .tenant(refill_tenant),
+    .lookup_rsp_valid(ft_evt.lookup_rsp_valid),
+    .rekey_rsp_valid(ft_evt.rekey_rsp_valid),
+    .refill_post(refill_post),
+    .refill_post_tenant(refill_request.tenant),
+    .refill_room(refill_room),
+    .refill_valid(u_refill.valid_q),
+    .refill_filled(u_refill.filled_q),
+    .refill_fill(state_q == SQ_DC_TENANT),
+    .refill_entry(u_refill.entry_q),
+    .result_done(result_done),
+    .record_tenant(tenant_q),
+    .result_tenant(result_q.tenant),
+    .decision_wait(decision_wait),
+    .refill_port_wait(refill_port_wait),
+    .refill_key_request(refill_vt_valid && refill_vt_ready && refill_vt_wait),
+    .refill_key_answer(vt.rsp_valid && (vt.rsp_ctx == CTX_W'(CTX_REFILL))),
+    .refill_list_request(refill_list_valid && refill_list_ready && refill_list_op == OL_DEQ),
+    .refill_list_answer(flows.rsp_valid && (flows.rsp_op == OL_DEQ) && (flows.rsp_tag == '0)),
+    .state(state_q),
+    .take_result(take_result),
+    .take_continue(take_continue),
+    .take_outcome(take_outcome),
+    .take_release(take_release),
+    .take_event(take_event),
+    .take_event_kind(evq.event_head.kind),
+    .answer_wait(dc_pending_q && !dc_answered_q && !tenants_done),
+    .interlock_wait(interlock_wait),
+    .lane_wait(lane_wait),
+    .charge_wait(charge_wait_q != '0),
+    .refill_late(refill_late),
+    .class_offered(root.take_valid && evq.grant_room),
+    .tenants_quiet(tenants_quiet),
+    .lane_state(lane_state),
+    .lane_wait_reason(lane_wait_reason),
+    .lane_busy(lane_busy),
+    .lane_settled(lane_settled),
+    .lane_heavy(lane_heavy),
+    .lane_listed(lane_listed),
+    .lane_class(lane_class),
+    .lane_tenant(lane_tenant),
+    .lane_hold(lane_hold),
+    .lane_table_read(lane_table_rd_valid && lane_table_rd_ready),
+    .lane_push           ((lane_tenants_valid && lane_tenants_ready) ||
+                          (lane_rel_valid && lane_rel_ready) || (lane_refill_valid && lane_refill_ready)),
+    .lane_order_hold(lane_order_hold),
+    .seq_job(seq_job_q),
+    .seq_tenant(tenant_q),
+    .take_job(take_outcome || take_release_seq || take_decision),
+    .decision_class(root.take_class)
 );
 `endif

@@ -12,6 +12,7 @@ module nmt_sched
   import nmt_vtime_pkg::*;
   import nmt_shaper_pkg::*;
   import nmt_sched_pkg::*;
+  import nmt_release_pkg::release_kind_e;
   import nmt_release_pkg::REL_FLOW;
   import nmt_release_pkg::REL_TENANT;
 #(
@@ -54,7 +55,6 @@ module nmt_sched
   localparam int unsigned COMMAND_W = $bits(queued_command_t);
   localparam int unsigned LEVEL_W = $clog2(OUTCOME_DEPTH + 1);
   localparam int unsigned CLASS_COUNT_W = TENANT_ID_W + 1;
-  localparam int unsigned PACE_SHIFT_W = RELEASE_FRAC_W - TIME_FRAC_W;
 
   typedef logic [TENANT_ADDR_W-1:0] tenant_addr_t;
   typedef logic [CLASS_COUNT_W-1:0] class_count_t;
@@ -132,9 +132,28 @@ module nmt_sched
       .wr_data(table_wr_data)
   );
 
-  assign table_wr_en   = walking_q || (init_done && state_q == SQ_WRITE_BACK);
-  assign table_wr_addr = walking_q ? walk_addr_q : tenant_addr_t'(tenant_q);
-  assign table_wr_data = walking_q ? '0 : record_q;
+  // The sequencer reads and writes first, and the event lane takes the port
+  // in cycles that the sequencer leaves free.
+  logic         seq_table_rd_en;
+  tenant_addr_t seq_table_rd_addr;
+  logic         seq_table_wr_en;
+  logic         lane_table_rd_valid;
+  logic         lane_table_rd_ready;
+  logic         lane_table_wr_valid;
+  logic         lane_table_wr_ready;
+  tenant_rec_t  lane_record;
+  tenant_id_t   lane_tenant;
+
+  assign seq_table_wr_en = init_done && (state_q == SQ_WRITE_BACK);
+  assign lane_table_rd_ready = init_done && !seq_table_rd_en;
+  assign lane_table_wr_ready = init_done && !walking_q && !seq_table_wr_en;
+
+  assign table_rd_en = seq_table_rd_en || (lane_table_rd_valid && lane_table_rd_ready);
+  assign table_rd_addr = seq_table_rd_en ? seq_table_rd_addr : tenant_addr_t'(lane_tenant);
+  assign table_wr_en = walking_q || seq_table_wr_en || (lane_table_wr_valid && lane_table_wr_ready);
+  assign table_wr_addr = walking_q ? walk_addr_q :
+      (seq_table_wr_en ? tenant_addr_t'(tenant_q) : tenant_addr_t'(lane_tenant));
+  assign table_wr_data = walking_q ? '0 : (seq_table_wr_en ? record_q : lane_record);
 
   // --------------------------------------------------------------------------
   // Refill outcomes
@@ -267,8 +286,6 @@ module nmt_sched
   logic            result_done;
   refill_result_t  result_q;
   logic            result_job_q;
-  logic            event_held_q;
-  tenant_id_t      held_tenant_q;
   logic            refill_vt_valid;
   logic            refill_vt_ready;
   vtime_op_e       refill_vt_op;
@@ -297,7 +314,7 @@ module nmt_sched
 
   assign probe_tenant[PROBE_COMMAND] = command_head.tenant;
   assign probe_tenant[PROBE_OUTCOME] = outcome_head.tenant;
-  assign probe_tenant[PROBE_EVENT]   = (state_q == SQ_EV_TENANT) ? tenant_q : held_tenant_q;
+  assign probe_tenant[PROBE_EVENT]   = lane_tenant;
   assign probe_tenant[PROBE_RELEASE] = tenant_id_t'(rel.rel_id);
 
   nmt_sched_refill #(
@@ -385,11 +402,11 @@ module nmt_sched
   logic   event_blocked;
   logic   job_open;
   logic   take_result;
-  logic   take_resume;
   logic   take_command;
   logic   take_outcome;
   logic   take_event;
   logic   interlock_wait;
+  logic   lane_wait;
   logic   decision_wait;
   logic   idle;
 
@@ -401,6 +418,8 @@ module nmt_sched
   logic   release_first;
   logic   event_first;
   logic   take_release;
+  logic   take_release_seq;
+  logic   take_release_lane;
   cycle_t release_bound;
 
   assign release_bound = rel.rel_valid ? rel.rel_cycle : rel.horizon;
@@ -444,8 +463,8 @@ module nmt_sched
   logic       tenant_away_q    [NUM_TENANTS];
   logic       take_continue;
   logic       outcome_in_class;
-  logic       event_in_class;
   logic       release_in_class;
+  logic       decision_busy;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -488,15 +507,78 @@ module nmt_sched
       (tenant_class_q[tenant_addr_t'(outcome_head.tenant)] == class_q);
   assign release_in_class = dc_pending_q && (rel.rel_kind == REL_TENANT) &&
       (tenant_class_q[tenant_addr_t'(rel.rel_id)] == class_q);
-  assign event_in_class = dc_pending_q &&
-      (tenant_class_q[tenant_addr_t'(probe_tenant[PROBE_EVENT])] == class_q) &&
-      !tenant_away_q[tenant_addr_t'(probe_tenant[PROBE_EVENT])];
+
+  // The class charge of a decision leaves in SQ_DC_GRANT, so an event job
+  // that tags against the class virtual time waits until then.
+  assign decision_busy = dc_pending_q || (state_q == SQ_DC_RESULT) ||
+      (state_q == SQ_DC_TENANT) || (state_q == SQ_DC_GRANT);
+
+  // --------------------------------------------------------------------------
+  // Event lane interlocks
+  // --------------------------------------------------------------------------
+  // Jobs of the lane and the sequencer on one tenant never overlap. A lane
+  // job is heavy until its tenant record is read, and stays heavy when it
+  // may list a tenant, push into the release list or start a refill. While
+  // it is heavy the sequencer starts no input job and no decision. A light
+  // job on a listed tenant holds decisions of that tenant's class only.
+  logic      lane_busy;
+  logic      lane_settled;
+  logic      lane_heavy;
+  logic      lane_listed;
+  class_id_t lane_class;
+  cycle_t    lane_time;
+  logic      lane_hold;
+  logic      lane_in_class;
+  logic      lane_open;
+  logic      lane_order_hold;
+  logic      lane_younger_q;
+  logic      seq_job_q;
+  logic      seq_command;
+  logic      lane_allows_outcome;
+  logic      lane_allows_release;
+  logic      lane_allows_decision;
+
+  assign seq_command = seq_job_q && (job_kind_q == JOB_COMMAND);
+
+  assign lane_in_class = decision_busy &&
+      (tenant_class_q[tenant_addr_t'(lane_tenant)] == class_q) &&
+      !tenant_away_q[tenant_addr_t'(lane_tenant)];
+  assign lane_hold = probe_busy[PROBE_EVENT] || lane_in_class ||
+      (seq_job_q && (tenant_q == lane_tenant));
+  assign lane_order_hold = lane_younger_q && seq_job_q;
+
+  assign lane_allows_outcome = !lane_busy ||
+      (lane_settled && !lane_heavy && (lane_tenant != outcome_head.tenant));
+  assign lane_allows_release = !lane_busy ||
+      (lane_settled && !lane_heavy && (lane_tenant != tenant_id_t'(rel.rel_id)));
+  assign lane_allows_decision = !lane_busy ||
+      (lane_settled && !lane_heavy && !(lane_listed && (lane_class == root.take_class)));
+
+  // A sequencer job taken while the lane runs is younger, and a lane job
+  // taken while the sequencer runs one waits for it at every ordered push.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      seq_job_q      <= 1'b0;
+      lane_younger_q <= 1'b0;
+    end else begin
+      if (take_command || take_outcome || take_release_seq) begin
+        seq_job_q <= 1'b1;
+      end else if (state_q == SQ_IDLE) begin
+        seq_job_q <= 1'b0;
+      end
+      if (take_event || take_release_lane) begin
+        lane_younger_q <= seq_job_q;
+      end else if (!seq_job_q) begin
+        lane_younger_q <= 1'b0;
+      end
+    end
+  end
 
   assign idle = (state_q == SQ_IDLE) && init_done;
   assign event_due = evq.event_valid && cycle_le(evq.event_head.due, now_q);
   assign outcome_due = outcome_valid && cycle_le(outcome_head.due, now_q);
   assign command_due = command_valid && cycle_le(command_head.due, now_q);
-  assign caught_up = !event_due && !outcome_due && !command_due && !event_held_q &&
+  assign caught_up = !event_due && !outcome_due && !command_due &&
       !evq.event_arriving && !release_due && !cycle_le(
       release_bound, now_q
   );
@@ -546,20 +628,26 @@ module nmt_sched
   assign event_blocked = refill_late && cycle_le(refill_late_due, evq.event_head.due);
 
   // Every job starts at most one refill, so one free entry at its start is
-  // enough.
-  assign take_result = idle && result_valid;
+  // enough. Events and flow releases go to the event lane, which takes them
+  // in logical order with the sequencer's jobs.
+  assign take_result = idle && result_valid && !(lane_settled && (lane_tenant == result.tenant));
   assign take_continue = idle && !result_valid && dc_answered_q;
   assign job_open = idle && !result_valid && !dc_answered_q && refill_room;
-  assign take_resume = job_open && event_held_q && !probe_busy[PROBE_EVENT] && !event_in_class;
-  assign take_command = job_open && !event_held_q && pick_command && !command_blocked;
-  assign take_outcome = job_open && !event_held_q && pick_outcome && !outcome_blocked;
-  assign take_release = job_open && !event_held_q && pick_release && !release_blocked;
-  assign take_event = job_open && !event_held_q && pick_event && !event_blocked;
+  assign lane_open = init_done && !lane_busy && !seq_command;
+  assign take_command = job_open && pick_command && !command_blocked && !lane_busy;
+  assign take_outcome = job_open && pick_outcome && !outcome_blocked && lane_allows_outcome;
+  assign take_release_seq = job_open && pick_release && (rel.rel_kind == REL_TENANT) &&
+      !release_blocked && lane_allows_release;
+  assign take_release_lane = lane_open && pick_release && (rel.rel_kind == REL_FLOW) &&
+      !release_blocked;
+  assign take_release = take_release_seq || take_release_lane;
+  assign take_event = lane_open && pick_event && !event_blocked;
   assign take_decision = job_open && !dc_pending_q && caught_up && !refill_late &&
       (charge_wait_q == '0) &&
       root.take_valid &&
       tenants_quiet && evq.grant_room &&
-      (outcome_level < LEVEL_W'(OUTCOME_DEPTH - 1 - REFILL_DEPTH));
+      (outcome_level < LEVEL_W'(OUTCOME_DEPTH - 1 - REFILL_DEPTH)) &&
+      lane_allows_decision;
 
   assign command_pop = take_command;
   assign evq.event_pop = take_event;
@@ -567,28 +655,31 @@ module nmt_sched
   assign rel.rel_ready = take_release;
 
   // Cycles in which the sequencer could start a job but a refill holds it
-  assign interlock_wait = idle && !take_result && !take_continue && !take_resume && !take_command &&
-      !take_outcome && !take_event && !take_decision &&
-      (event_held_q || !refill_room || (pick_command && command_blocked) ||
+  logic idle_start;
+
+  assign idle_start = take_result || take_continue || take_command || take_outcome ||
+      take_release_seq || take_decision;
+  assign interlock_wait = idle && !idle_start &&
+      (!refill_room || (pick_command && command_blocked) ||
        (pick_outcome && outcome_blocked) || (pick_event && event_blocked) ||
        (pick_release && release_blocked) ||
        (caught_up && refill_late));
   assign decision_wait = interlock_wait && root.take_valid && evq.grant_room;
+
+  // Cycles in which the sequencer waits for the event lane
+  assign lane_wait = idle && !idle_start && !interlock_wait &&
+      ((pick_command && lane_busy) || (pick_outcome && !lane_allows_outcome) ||
+       (pick_release && (rel.rel_kind == REL_TENANT) && !lane_allows_release) ||
+       ((pick_event || (pick_release && (rel.rel_kind == REL_FLOW))) && !lane_open) ||
+       (caught_up && !lane_allows_decision && root.take_valid && evq.grant_room));
 
   // --------------------------------------------------------------------------
   // Job registers
   // --------------------------------------------------------------------------
   cycle_t                     job_time_q;
   time_t                      job_now_q;
-  // The flow of an event job is kept in flow_q.
-  /* verilator lint_off UNUSEDSIGNAL */
-  event_t                     event_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-  event_kind_e                event_kind_q;
   flow_id_t                   flow_q;
-  flow_status_t               status_q;
   flow_tags_t                 tags_q;
-  logic                       refill_after_q;
   sigma_t                     class_sigma_q;
   key_t                       class_clamp_q;
   key_t                       vtime_key_q;
@@ -603,9 +694,7 @@ module nmt_sched
   logic                       request_done_q;
   class_count_t               class_count_q    [CLASSES];
 
-  // Pacing and token waits
-  len_t                       served_len_q;
-  logic                       activation_q;
+  // Token waits
   time_ns_t                   grant_ceil_q;
   logic                       grant_due_q;
   release_t                   wait_release_q;
@@ -613,17 +702,20 @@ module nmt_sched
   // A tenant keeps its tags when it goes to the release list, and is tagged
   // again at its release.
   tag_t                       listed_finish_q;
-  logic                       class_tagged_q;
 
   // --------------------------------------------------------------------------
   // Logical cycle and its time base
   // --------------------------------------------------------------------------
-  // The release list follows the cycle of the job in hand, or of the oldest
-  // input waiting, and every job reads the time base of its own cycle.
+  // The release list follows the oldest job in hand, or the oldest input
+  // waiting. A job that reads the time base of its own cycle takes it from a
+  // second history, asked in the cycle the job is taken.
   cycle_t                     front_request;
   cycle_t                     front_cycle;
   time_t                      front_time;
+  cycle_t                     job_request;
+  time_t                      job_time_base;
   logic                       time_load_q;
+  logic                       lane_time_load_q;
 
   always_comb begin
     front_request = now_q;
@@ -643,6 +735,9 @@ module nmt_sched
         front_request = command_head.due;
       end
     end
+    if (lane_busy && cycle_le(lane_time, front_request)) begin
+      front_request = lane_time;
+    end
   end
 
   nmt_sched_release_time u_past (
@@ -660,47 +755,28 @@ module nmt_sched
   assign rel.front_time  = front_time;
   assign rel.time_inc    = regs.time_inc;
 
-  // --------------------------------------------------------------------------
-  // Event job kind
-  // --------------------------------------------------------------------------
-  // nmt_evt has checked and classified the event in its visibility cycle.
-  logic     event_post_grant;
-  backlog_e event_backlog;
-
-  assign event_post_grant = event_q.flags[EVT_FLAG_POST_GRANT];
-
   always_comb begin
-    unique case (event_kind_q)
-      EVENT_NEW:       event_backlog = BACKLOG_NEW;
-      EVENT_CONTINUED: event_backlog = BACKLOG_CONTINUED;
-      EVENT_EMPTY:     event_backlog = BACKLOG_EMPTY;
-      default:         event_backlog = BACKLOG_NONE;
-    endcase
+    job_request = now_q;
+    if (take_outcome) begin
+      job_request = outcome_head.due;
+    end else if (take_release) begin
+      job_request = rel.rel_cycle;
+    end
   end
 
-  // --------------------------------------------------------------------------
-  // Pacing check and head placement
-  // --------------------------------------------------------------------------
-  // A paced flow that becomes backlogged first has its release time checked
-  // by the shaper. An unpaced flow is always due, and a released flow has
-  // already waited.
-  logic     pace_check;
-  logic     shaper_waited;
-  logic     becomes_head;
-  logic     becomes_head_read;
-  release_t now_release;
-
-  assign pace_check = (tags_q.inv_rate != '0) && (job_kind_q != JOB_RELEASE) &&
-      (event_backlog != BACKLOG_NONE);
-  assign shaper_waited = sh.rsp_valid && (sh.rsp_ctx == CTX_W'(CTX_WAIT));
-  assign now_release = {job_now_q, PACE_SHIFT_W'(0)};
-
-  // A flow becomes the head of an inactive tenant, or of a waiting tenant
-  // whose head was withdrawn.
-  assign becomes_head = (record_q.phase == TENANT_INACTIVE) ||
-      ((record_q.phase == TENANT_WAITING) && !record_q.head_valid);
-  assign becomes_head_read = (table_rd_data.phase == TENANT_INACTIVE) ||
-      ((table_rd_data.phase == TENANT_WAITING) && !table_rd_data.head_valid);
+  // The cycle answer of the job history is not needed.
+  /* verilator lint_off PINCONNECTEMPTY */
+  nmt_sched_release_time u_job_time (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .now      (now_q),
+      .time_now (regs.time_now),
+      .time_inc (regs.time_inc),
+      .req_cycle(job_request),
+      .rsp_cycle(),
+      .rsp_time (job_time_base)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // Requests
   // --------------------------------------------------------------------------
@@ -710,131 +786,263 @@ module nmt_sched
 
   assign phase_0      = ft_evt.phase == PHASE_0;
   assign phase_1      = ft_cmd.phase == PHASE_1;
-  assign vtime_waited = vt.rsp_valid && (vt.rsp_ctx == CTX_WAIT);
+  assign vtime_waited = vt.rsp_valid && (vt.rsp_ctx == CTX_W'(CTX_WAIT));
   assign tenants_done = tenants.rsp_valid && (tenants.rsp_op == OL_DEQ);
 
   // Command effect signals
-  logic         freeing_q;
-  logic         cmd_done;
-  logic         cmd_leave;
-  logic         cmd_record_load;
-  tenant_rec_t  cmd_record;
-  logic         cmd_head_load;
-  logic         cmd_read_valid;
-  flow_id_t     cmd_read_flow;
-  logic         cmd_write_valid;
-  flow_id_t     cmd_write_flow;
-  logic         cmd_status_en;
-  flow_status_t cmd_write_status;
-  logic         cmd_write_tags_en;
-  flow_tags_t   cmd_write_tags;
-  logic         cmd_link_valid;
-  link_op_e     cmd_link_op;
-  flow_id_t     cmd_link_flow;
-  logic         cmd_busy;
-  logic         cmd_flows_valid;
-  olist_op_e    cmd_flows_op;
-  olist_entry_t cmd_flows_entry;
-  key_t         cmd_flows_key;
-  logic         cmd_tenants_valid;
-  olist_op_e    cmd_tenants_op;
-  olist_entry_t cmd_tenants_entry;
-  logic         cmd_vt_valid;
-  key_t         cmd_vt_key;
+  logic             cmd_done;
+  logic             cmd_leave;
+  logic             cmd_record_load;
+  tenant_rec_t      cmd_record;
+  logic             cmd_head_load;
+  logic             cmd_read_valid;
+  flow_id_t         cmd_read_flow;
+  logic             cmd_write_valid;
+  flow_id_t         cmd_write_flow;
+  logic             cmd_status_en;
+  flow_status_t     cmd_write_status;
+  logic             cmd_write_tags_en;
+  flow_tags_t       cmd_write_tags;
+  logic             cmd_link_valid;
+  link_op_e         cmd_link_op;
+  flow_id_t         cmd_link_flow;
+  logic             cmd_busy;
+  logic             cmd_flows_valid;
+  olist_op_e        cmd_flows_op;
+  olist_entry_t     cmd_flows_entry;
+  key_t             cmd_flows_key;
+  logic             cmd_tenants_valid;
+  olist_op_e        cmd_tenants_op;
+  olist_entry_t     cmd_tenants_entry;
+  logic             cmd_vt_valid;
+  key_t             cmd_vt_key;
+
+  // Event lane ports
+  flow_id_t         lane_flow;
+  len_t             lane_len;
+  flow_tags_t       lane_tags;
+  logic             lane_lookup_valid;
+  logic             lane_write_valid;
+  flow_status_t     lane_write_status;
+  logic             lane_write_len_en;
+  logic             lane_rekey_wr_valid;
+  logic             lane_vt_valid;
+  lane_vt_request_t lane_vt_request;
+  logic             lane_vt_ready;
+  logic             lane_sh_valid;
+  lane_sh_request_t lane_sh_request;
+  logic             lane_sh_ready;
+  logic             lane_flows_valid;
+  olist_entry_t     lane_flows_entry;
+  logic             lane_flows_ready;
+  logic             lane_tenants_valid;
+  olist_entry_t     lane_tenants_entry;
+  logic             lane_tenants_ready;
+  logic             lane_rel_valid;
+  release_kind_e    lane_rel_kind;
+  entry_id_t        lane_rel_id;
+  release_t         lane_rel_time;
+  logic             lane_rel_ready;
+  logic             lane_refill_valid;
+  logic             lane_refill_ready;
+  logic             lane_head_valid;
+  logic             lane_note_valid;
+  event_state_e     lane_state;
+  lane_wait_e       lane_wait_reason;
+  event_kind_e      lane_kind;
+  logic             lane_lookup;
+  logic             seq_post;
 
   nmt_sched_requests #(
       .NUM_TENANTS(NUM_TENANTS)
   ) u_requests (
-      .init_done         (init_done),
-      .vt                (vt),
-      .sh                (sh),
-      .flows             (flows),
-      .tenants           (tenants),
-      .ft_evt            (ft_evt),
-      .ft_sched          (ft_sched),
-      .ft_cmd            (ft_cmd),
-      .root              (root),
-      .evq               (evq),
-      .rel               (rel),
-      .becomes_head      (becomes_head),
-      .becomes_head_read (becomes_head_read),
-      .class_clamp_q     (class_clamp_q),
-      .class_q           (class_q),
-      .class_sigma_q     (class_sigma_q),
-      .cmd_burst_q       (cmd_burst_q),
-      .cmd_class_q       (cmd_class_q),
-      .cmd_inv_rate_q    (cmd_inv_rate_q),
-      .cmd_inv_weight_q  (cmd_inv_weight_q),
-      .cmd_op_q          (cmd_op_q),
-      .cmd_pace_q        (cmd_pace_q),
-      .cmd_rate_q        (cmd_rate_q),
-      .dc_now_q          (dc_now_q),
-      .event_backlog     (event_backlog),
-      .event_q           (event_q),
-      .flow_q            (flow_q),
-      .head_len_q        (head_len_q),
-      .job_now_q         (job_now_q),
-      .listed_finish_q   (listed_finish_q),
-      .pace_check        (pace_check),
-      .phase_0           (phase_0),
-      .phase_1           (phase_1),
-      .record_q          (record_q),
-      .refill_list_entry (refill_list_entry),
-      .refill_list_key   (refill_list_key),
-      .refill_list_op    (refill_list_op),
-      .refill_list_parent(refill_list_parent),
-      .refill_list_valid (refill_list_valid),
-      .refill_rd_flow    (refill_rd_flow),
-      .refill_rd_valid   (refill_rd_valid),
-      .refill_vt_key     (refill_vt_key),
-      .refill_vt_len     (refill_vt_len),
-      .refill_vt_op      (refill_vt_op),
-      .refill_vt_parent  (refill_vt_parent),
-      .refill_vt_sigma   (refill_vt_sigma),
-      .refill_vt_valid   (refill_vt_valid),
-      .refill_vt_wait    (refill_vt_wait),
-      .refill_wr_flow    (refill_wr_flow),
-      .refill_wr_status  (refill_wr_status),
-      .refill_wr_valid   (refill_wr_valid),
-      .request_done_q    (request_done_q),
-      .served_len_q      (served_len_q),
-      .state_q           (state_q),
-      .status_q          (status_q),
-      .table_rd_data     (table_rd_data),
-      .tags_q            (tags_q),
-      .take_decision     (take_decision),
-      .tenant_q          (tenant_q),
-      .tenants_done      (tenants_done),
-      .vtime_key_q       (vtime_key_q),
-      .vtime_waited      (vtime_waited),
-      .wait_release_q    (wait_release_q),
-      .cmd_read_valid    (cmd_read_valid),
-      .cmd_read_flow     (cmd_read_flow),
-      .cmd_write_valid   (cmd_write_valid),
-      .cmd_write_flow    (cmd_write_flow),
-      .cmd_status_en     (cmd_status_en),
-      .cmd_write_status  (cmd_write_status),
-      .cmd_write_tags_en (cmd_write_tags_en),
-      .cmd_write_tags    (cmd_write_tags),
-      .cmd_link_valid    (cmd_link_valid),
-      .cmd_link_op       (cmd_link_op),
-      .cmd_link_flow     (cmd_link_flow),
-      .cmd_flows_valid   (cmd_flows_valid),
-      .cmd_flows_op      (cmd_flows_op),
-      .cmd_flows_entry   (cmd_flows_entry),
-      .cmd_flows_key     (cmd_flows_key),
-      .cmd_tenants_valid (cmd_tenants_valid),
-      .cmd_tenants_op    (cmd_tenants_op),
-      .cmd_tenants_entry (cmd_tenants_entry),
-      .cmd_vt_valid      (cmd_vt_valid),
-      .cmd_vt_key        (cmd_vt_key),
-      .table_rd_en       (table_rd_en),
-      .table_rd_addr     (table_rd_addr),
-      .seq_vt_valid      (seq_vt_valid),
-      .refill_vt_ready   (refill_vt_ready),
-      .refill_list_ready (refill_list_ready),
-      .refill_rd_ready   (refill_rd_ready),
-      .refill_wr_ready   (refill_wr_ready)
+      .init_done          (init_done),
+      .vt                 (vt),
+      .sh                 (sh),
+      .flows              (flows),
+      .tenants            (tenants),
+      .ft_evt             (ft_evt),
+      .ft_sched           (ft_sched),
+      .ft_cmd             (ft_cmd),
+      .root               (root),
+      .evq                (evq),
+      .rel                (rel),
+      .class_clamp_q      (class_clamp_q),
+      .class_q            (class_q),
+      .class_sigma_q      (class_sigma_q),
+      .cmd_burst_q        (cmd_burst_q),
+      .cmd_class_q        (cmd_class_q),
+      .cmd_inv_rate_q     (cmd_inv_rate_q),
+      .cmd_inv_weight_q   (cmd_inv_weight_q),
+      .cmd_op_q           (cmd_op_q),
+      .cmd_pace_q         (cmd_pace_q),
+      .cmd_rate_q         (cmd_rate_q),
+      .dc_now_q           (dc_now_q),
+      .flow_q             (flow_q),
+      .head_len_q         (head_len_q),
+      .job_now_q          (job_now_q),
+      .listed_finish_q    (listed_finish_q),
+      .phase_0            (phase_0),
+      .phase_1            (phase_1),
+      .record_q           (record_q),
+      .refill_list_entry  (refill_list_entry),
+      .refill_list_key    (refill_list_key),
+      .refill_list_op     (refill_list_op),
+      .refill_list_parent (refill_list_parent),
+      .refill_list_valid  (refill_list_valid),
+      .refill_rd_flow     (refill_rd_flow),
+      .refill_rd_valid    (refill_rd_valid),
+      .refill_vt_key      (refill_vt_key),
+      .refill_vt_len      (refill_vt_len),
+      .refill_vt_op       (refill_vt_op),
+      .refill_vt_parent   (refill_vt_parent),
+      .refill_vt_sigma    (refill_vt_sigma),
+      .refill_vt_valid    (refill_vt_valid),
+      .refill_vt_wait     (refill_vt_wait),
+      .refill_wr_flow     (refill_wr_flow),
+      .refill_wr_status   (refill_wr_status),
+      .refill_wr_valid    (refill_wr_valid),
+      .request_done_q     (request_done_q),
+      .state_q            (state_q),
+      .table_rd_data      (table_rd_data),
+      .tags_q             (tags_q),
+      .take_decision      (take_decision),
+      .tenant_q           (tenant_q),
+      .tenants_done       (tenants_done),
+      .vtime_key_q        (vtime_key_q),
+      .vtime_waited       (vtime_waited),
+      .wait_release_q     (wait_release_q),
+      .cmd_read_valid     (cmd_read_valid),
+      .cmd_read_flow      (cmd_read_flow),
+      .cmd_write_valid    (cmd_write_valid),
+      .cmd_write_flow     (cmd_write_flow),
+      .cmd_status_en      (cmd_status_en),
+      .cmd_write_status   (cmd_write_status),
+      .cmd_write_tags_en  (cmd_write_tags_en),
+      .cmd_write_tags     (cmd_write_tags),
+      .cmd_link_valid     (cmd_link_valid),
+      .cmd_link_op        (cmd_link_op),
+      .cmd_link_flow      (cmd_link_flow),
+      .cmd_flows_valid    (cmd_flows_valid),
+      .cmd_flows_op       (cmd_flows_op),
+      .cmd_flows_entry    (cmd_flows_entry),
+      .cmd_flows_key      (cmd_flows_key),
+      .cmd_tenants_valid  (cmd_tenants_valid),
+      .cmd_tenants_op     (cmd_tenants_op),
+      .cmd_tenants_entry  (cmd_tenants_entry),
+      .cmd_vt_valid       (cmd_vt_valid),
+      .cmd_vt_key         (cmd_vt_key),
+      .lane_tenant        (lane_tenant),
+      .lane_class         (lane_class),
+      .lane_flow          (lane_flow),
+      .lane_len           (lane_len),
+      .lane_tags          (lane_tags),
+      .lane_lookup_valid  (lane_lookup_valid),
+      .lane_write_valid   (lane_write_valid),
+      .lane_write_status  (lane_write_status),
+      .lane_write_len_en  (lane_write_len_en),
+      .lane_rekey_wr_valid(lane_rekey_wr_valid),
+      .lane_vt_valid      (lane_vt_valid),
+      .lane_vt_request    (lane_vt_request),
+      .lane_vt_ready      (lane_vt_ready),
+      .lane_sh_valid      (lane_sh_valid),
+      .lane_sh_request    (lane_sh_request),
+      .lane_sh_ready      (lane_sh_ready),
+      .lane_flows_valid   (lane_flows_valid),
+      .lane_flows_entry   (lane_flows_entry),
+      .lane_flows_ready   (lane_flows_ready),
+      .lane_tenants_valid (lane_tenants_valid),
+      .lane_tenants_entry (lane_tenants_entry),
+      .lane_tenants_ready (lane_tenants_ready),
+      .lane_rel_valid     (lane_rel_valid),
+      .lane_rel_kind      (lane_rel_kind),
+      .lane_rel_id        (lane_rel_id),
+      .lane_rel_time      (lane_rel_time),
+      .lane_rel_ready     (lane_rel_ready),
+      .table_rd_en        (seq_table_rd_en),
+      .table_rd_addr      (seq_table_rd_addr),
+      .seq_vt_valid       (seq_vt_valid),
+      .refill_vt_ready    (refill_vt_ready),
+      .refill_list_ready  (refill_list_ready),
+      .refill_rd_ready    (refill_rd_ready),
+      .refill_wr_ready    (refill_wr_ready)
+  );
+
+  // --------------------------------------------------------------------------
+  // Event lane
+  // --------------------------------------------------------------------------
+  nmt_sched_events u_events (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .phase_0          (phase_0),
+      .take_event       (take_event),
+      .event_job        (evq.event_head),
+      .take_release     (take_release_lane),
+      .release_flow     (flow_id_t'(rel.rel_id)),
+      .release_cycle    (rel.rel_cycle),
+      .time_load        (lane_time_load_q),
+      .time_loaded      (job_time_base),
+      .lookup_rsp_valid (ft_evt.lookup_rsp_valid),
+      .lookup_rsp_status(ft_evt.lookup_rsp_status),
+      .lookup_rsp_tenant(ft_evt.lookup_rsp_tenant),
+      .lookup_rsp_len   (ft_evt.lookup_rsp_len),
+      .rekey_rsp_tags   (ft_evt.rekey_rsp_tags),
+      .table_rd_valid   (lane_table_rd_valid),
+      .table_rd_ready   (lane_table_rd_ready),
+      .table_rd_data    (table_rd_data),
+      .table_wr_valid   (lane_table_wr_valid),
+      .table_wr_ready   (lane_table_wr_ready),
+      .record           (lane_record),
+      .tenant_hold      (lane_hold),
+      .order_hold       (lane_order_hold),
+      .vt_valid         (lane_vt_valid),
+      .vt_ready         (lane_vt_ready),
+      .vt_request       (lane_vt_request),
+      .vt_rsp_valid     (vt.rsp_valid && (vt.rsp_ctx == CTX_W'(CTX_EVENT))),
+      .vt_rsp_start     (vt.rsp_start),
+      .vt_rsp_finish    (vt.rsp_finish),
+      .vt_rsp_start_key (vt.rsp_start_key),
+      .sh_valid         (lane_sh_valid),
+      .sh_ready         (lane_sh_ready),
+      .sh_request       (lane_sh_request),
+      .sh_rsp_valid     (sh.rsp_valid && (sh.rsp_ctx == CTX_W'(CTX_EVENT))),
+      .sh_rsp_release   (sh.rsp_release),
+      .sh_rsp_due       (sh.rsp_due),
+      .sh_rsp_wait      (sh.rsp_wait),
+      .ft_lookup_valid  (lane_lookup_valid),
+      .ft_write_valid   (lane_write_valid),
+      .ft_write_status  (lane_write_status),
+      .ft_write_len_en  (lane_write_len_en),
+      .ft_rekey_wr_valid(lane_rekey_wr_valid),
+      .flow             (lane_flow),
+      .len              (lane_len),
+      .tags             (lane_tags),
+      .flows_valid      (lane_flows_valid),
+      .flows_ready      (lane_flows_ready),
+      .flows_entry      (lane_flows_entry),
+      .tenants_valid    (lane_tenants_valid),
+      .tenants_ready    (lane_tenants_ready),
+      .tenants_entry    (lane_tenants_entry),
+      .rel_valid        (lane_rel_valid),
+      .rel_ready        (lane_rel_ready),
+      .rel_kind         (lane_rel_kind),
+      .rel_id           (lane_rel_id),
+      .rel_time         (lane_rel_time),
+      .refill_valid     (lane_refill_valid),
+      .refill_ready     (lane_refill_ready),
+      .head_valid       (lane_head_valid),
+      .note_valid       (lane_note_valid),
+      .busy             (lane_busy),
+      .tenant           (lane_tenant),
+      .job_time         (lane_time),
+      .settled          (lane_settled),
+      .heavy            (lane_heavy),
+      .listed           (lane_listed),
+      .cls              (lane_class),
+      .state            (lane_state),
+      .wait_reason      (lane_wait_reason),
+      .kind             (lane_kind),
+      .lookup           (lane_lookup)
   );
 
   assign outcome_in.tenant = tenant_q;
@@ -847,29 +1055,35 @@ module nmt_sched
       !result_q.deferred;
   assign result_done = init_done && (state_q == SQ_WRITE_BACK) && result_job_q;
 
+  // A lane refill takes the entry only in a cycle without a decision's
+  // reservation or fill, or a refill of the sequencer.
   always_comb begin
-    refill_post                    = 1'b0;
-    refill_request                 = '0;
-    refill_request.tenant          = tenant_q;
-    refill_request.start           = (state_q == SQ_DC_TENANT) ? dc_time_q : job_time_q;
-    refill_request.decision        = state_q == SQ_DC_TENANT;
-    refill_request.head_flow       = table_rd_data.head_flow;
-    refill_request.head_len        = table_rd_data.head_len;
-    refill_request.head_finish     = table_rd_data.head_finish;
-    refill_request.head_inv_weight = table_rd_data.head_inv_weight;
-    refill_request.sigma           = table_rd_data.sigma;
+    seq_post = 1'b0;
     unique case (state_q)
-      SQ_DC_TENANT: refill_post = 1'b1;
-      SQ_EV_IDLE: refill_post = phase_0 && refill_after_q;
-      SQ_EV_PUSH: refill_post = flows.dec_ready && refill_after_q;
-      SQ_EV_LIST: refill_post = rel.push_ready && refill_after_q;
+      SQ_DC_TENANT: seq_post = 1'b1;
       SQ_OC_CHOOSE:
-      refill_post = !table_rd_data.head_valid && (table_rd_data.flow_count != '0) &&
+      seq_post = !table_rd_data.head_valid && (table_rd_data.flow_count != '0) &&
           (job_kind_q != JOB_RELEASE);
       default: ;
     endcase
-    if (!init_done) begin
-      refill_post = 1'b0;
+  end
+
+  assign lane_refill_ready = init_done && refill_room && !seq_post && !take_decision;
+
+  always_comb begin
+    refill_post = init_done && (seq_post || (lane_refill_valid && lane_refill_ready));
+    refill_request = '0;
+    refill_request.tenant = tenant_q;
+    refill_request.start = (state_q == SQ_DC_TENANT) ? dc_time_q : job_time_q;
+    refill_request.decision = state_q == SQ_DC_TENANT;
+    refill_request.head_flow = table_rd_data.head_flow;
+    refill_request.head_len = table_rd_data.head_len;
+    refill_request.head_finish = table_rd_data.head_finish;
+    refill_request.head_inv_weight = table_rd_data.head_inv_weight;
+    refill_request.sigma = table_rd_data.sigma;
+    if (!seq_post) begin
+      refill_request.tenant = lane_tenant;
+      refill_request.start  = lane_time;
     end
   end
 
@@ -937,8 +1151,8 @@ module nmt_sched
       .record_load      (cmd_record_load),
       .record_out       (cmd_record),
       .head_load        (cmd_head_load),
-      .event_note_valid (init_done && (state_q == SQ_EV_IDLE) && phase_0 && freeing_q),
-      .event_note_flow  (flow_q),
+      .event_note_valid (init_done && lane_note_valid),
+      .event_note_flow  (lane_flow),
       .note_valid       (ctl.note_valid),
       .note_ready       (ctl.note_ready),
       .note_flow        (ctl.note_flow),
@@ -954,54 +1168,41 @@ module nmt_sched
   // --------------------------------------------------------------------------
   // Sequencer
   // --------------------------------------------------------------------------
-  logic class_listing;
+  logic      seq_listing;
+  logic      lane_listing;
+  logic      class_listing;
+  class_id_t listing_class;
 
-  assign class_listing = (state_q == SQ_ACT_PUSH) && tenants.dec_ready;
+  assign seq_listing   = (state_q == SQ_ACT_PUSH) && tenants.dec_ready;
+  assign lane_listing  = lane_tenants_valid && lane_tenants_ready;
+  assign class_listing = seq_listing || lane_listing;
+  assign listing_class = seq_listing ? record_q.cls : lane_class;
 
   nmt_sched_steps #(
-      .PROBES       (PROBES),
-      .PROBE_EVENT  (PROBE_EVENT),
       .CLASS_COUNT_W(CLASS_COUNT_W)
   ) u_steps (
       .clk              (clk),
       .rst_n            (rst_n),
-      .flows_dec_ready  (flows.dec_ready),
       .tenants_dec_ready(tenants.dec_ready),
       .link_ready       (ft_cmd.link_ready),
-      .lookup_rsp_valid (ft_evt.lookup_rsp_valid),
       .push_ready       (rel.push_ready),
-      .rel_kind         (rel.rel_kind),
-      .sh_req_ready     (sh.req_ready),
-      .sh_req_valid     (sh.req_valid),
-      .sh_rsp_due       (sh.rsp_due),
-      .sh_rsp_wait      (sh.rsp_wait),
       .vt_req_ready     (vt.req_ready),
-      .activation_q     (activation_q),
-      .becomes_head     (becomes_head),
       .class_listing    (class_listing),
-      .class_tagged_q   (class_tagged_q),
+      .listing_class    (listing_class),
       .class_q          (class_q),
       .cmd_op_q         (cmd_op_q),
-      .event_backlog    (event_backlog),
-      .event_in_class   (event_in_class),
       .grant_due_q      (grant_due_q),
       .job_kind_q       (job_kind_q),
-      .pace_check       (pace_check),
       .phase_0          (phase_0),
       .phase_1          (phase_1),
-      .probe_busy       (probe_busy),
       .record_q         (record_q),
       .seq_vt_valid     (seq_vt_valid),
-      .shaper_waited    (shaper_waited),
       .table_rd_data    (table_rd_data),
       .take_command     (take_command),
       .take_continue    (take_continue),
-      .take_event       (take_event),
       .take_outcome     (take_outcome),
-      .take_release     (take_release),
+      .take_release     (take_release_seq),
       .take_result      (take_result),
-      .take_resume      (take_resume),
-      .tenant_q         (tenant_q),
       .tenants_done     (tenants_done),
       .vtime_waited     (vtime_waited),
       .cmd_done         (cmd_done),
@@ -1009,8 +1210,6 @@ module nmt_sched
       .state_q          (state_q),
       .request_done_q   (request_done_q),
       .result_job_q     (result_job_q),
-      .event_held_q     (event_held_q),
-      .held_tenant_q    (held_tenant_q),
       .class_count_q    (class_count_q)
   );
 
@@ -1018,14 +1217,14 @@ module nmt_sched
   // Job data
   // --------------------------------------------------------------------------
   always_ff @(posedge clk) begin
-    if (take_command || take_outcome || take_release || take_event || take_decision) begin
-      activation_q   <= 1'b0;
-      class_tagged_q <= 1'b0;
-    end
     if (time_load_q) begin
-      job_now_q <= front_time;
+      job_now_q <= job_time_base;
+    end
+    if (lane_head_valid) begin
+      head_len_q[tenant_addr_t'(lane_tenant)] <= lane_len;
     end
     if (take_command) begin
+      tags_q           <= '0;
       job_kind_q       <= JOB_COMMAND;
       job_time_q       <= command_head.due;
       job_now_q        <= command_head.now;
@@ -1049,24 +1248,10 @@ module nmt_sched
       tenant_q <= result.tenant;
       result_q <= result;
     end
-    if (take_release) begin
-      job_kind_q     <= JOB_RELEASE;
-      job_time_q     <= rel.rel_cycle;
-      tenant_q       <= tenant_id_t'(rel.rel_id);
-      flow_q         <= flow_id_t'(rel.rel_id);
-      event_q.flow   <= flow_id_t'(rel.rel_id);
-      event_q.flags  <= '0;
-      event_kind_q   <= EVENT_NEW;
-      refill_after_q <= 1'b0;
-    end
-    if (take_event) begin
-      job_kind_q     <= JOB_EVENT;
-      job_time_q     <= evq.event_head.due;
-      job_now_q      <= evq.event_head.now;
-      event_q        <= evq.event_head.evt;
-      event_kind_q   <= evq.event_head.kind;
-      flow_q         <= evq.event_head.evt.flow;
-      refill_after_q <= 1'b0;
+    if (take_release_seq) begin
+      job_kind_q <= JOB_RELEASE;
+      job_time_q <= rel.rel_cycle;
+      tenant_q   <= tenant_id_t'(rel.rel_id);
     end
     if (take_continue) begin
       tenant_q <= dc_tenant_q;
@@ -1115,97 +1300,12 @@ module nmt_sched
         end
       end
 
-      // The lookup port shows the last read until the answer is valid, and a
-      // stale removal flag there would turn the job into a freeing one.
-      SQ_EV_RECORD: begin
-        if (ft_evt.lookup_rsp_valid) begin
-          status_q     <= ft_evt.lookup_rsp_status;
-          tenant_q     <= ft_evt.lookup_rsp_tenant;
-          tags_q       <= ft_evt.rekey_rsp_tags;
-          served_len_q <= ft_evt.lookup_rsp_len;
-          freeing_q    <= ft_evt.lookup_rsp_status.remove_pending;
-          if (ft_evt.lookup_rsp_status.remove_pending) begin
-            status_q     <= '0;
-            event_kind_q <= EVENT_EMPTY;
-          end
-        end
-      end
-
-      SQ_RL_RECORD: begin
-        if (ft_evt.lookup_rsp_valid) begin
-          status_q    <= ft_evt.lookup_rsp_status;
-          tenant_q    <= ft_evt.lookup_rsp_tenant;
-          tags_q      <= ft_evt.rekey_rsp_tags;
-          event_q.len <= ft_evt.lookup_rsp_len;
-          freeing_q   <= ft_evt.lookup_rsp_status.remove_pending;
-          if (ft_evt.lookup_rsp_status.remove_pending) begin
-            status_q     <= '0;
-            event_kind_q <= EVENT_EMPTY;
-          end
-        end
-      end
-
-      SQ_EV_CLASSIFY: begin
-        record_q <= table_rd_data;
-        if ((tags_q.inv_rate == '0) && (event_backlog == BACKLOG_NEW) &&
-            (job_kind_q != JOB_RELEASE) && (tags_q.next_release < now_release)) begin
-          tags_q.next_release <= now_release;
-        end
-        refill_after_q <= event_post_grant && (table_rd_data.phase == TENANT_DEFERRED) &&
-            (table_rd_data.deferred_flow == flow_q);
-      end
-
-      SQ_EV_TAG: begin
-        if (vtime_waited) begin
-          tags_q.start  <= vt.rsp_start;
-          tags_q.finish <= vt.rsp_finish;
-        end
-      end
-
-      SQ_EV_PACE: begin
-        if (shaper_waited) begin
-          tags_q.next_release <= sh.rsp_release;
-        end
-      end
-
-      SQ_EV_WRITE: begin
-        if (vtime_waited) begin
-          listed_finish_q <= vt.rsp_finish;
-          vtime_key_q     <= vt.rsp_start_key;
-          class_tagged_q  <= 1'b1;
-        end
-        if (phase_0) begin
-          status_q.state <= becomes_head ? FS_HEAD : FS_LISTED;
-          activation_q   <= record_q.phase == TENANT_INACTIVE;
-          if (becomes_head) begin
-            record_q.head_valid                  <= 1'b1;
-            record_q.head_flow                   <= flow_q;
-            record_q.head_len                    <= event_q.len;
-            record_q.head_finish                 <= tags_q.finish;
-            record_q.head_inv_weight             <= tags_q.inv_weight;
-            head_len_q[tenant_addr_t'(tenant_q)] <= event_q.len;
-          end
-        end
-      end
-
-      SQ_EV_PUSH: begin
-        if (flows.dec_ready) begin
-          record_q.flow_count <= record_q.flow_count + flow_count_t'(1);
-        end
-      end
-
       SQ_ACT_TAG: begin
         grant_due_q    <= grant_ceil_q <= job_now_q[TIME_W-1:TIME_FRAC_W];
         wait_release_q <= record_q.grant_release;
         if (vtime_waited) begin
           listed_finish_q <= vt.rsp_finish;
           vtime_key_q     <= vt.rsp_start_key;
-        end
-      end
-
-      SQ_ACT_FILL: begin
-        if (shaper_waited) begin
-          wait_release_q <= sh.rsp_release;
         end
       end
 
@@ -1263,9 +1363,11 @@ module nmt_sched
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      time_load_q <= 1'b0;
+      time_load_q      <= 1'b0;
+      lane_time_load_q <= 1'b0;
     end else begin
-      time_load_q <= take_outcome || take_release;
+      time_load_q      <= take_outcome || take_release_seq;
+      lane_time_load_q <= take_release_lane;
     end
   end
 
@@ -1278,10 +1380,9 @@ module nmt_sched
 
   // First tenant of a class listed, with the cycles since its logical
   // listing, so that the starvation age can start there
-  assign ctl.listing_valid = init_done && (state_q == SQ_ACT_PUSH) && tenants.dec_ready &&
-      (class_count_q[record_q.cls] == '0);
-  assign ctl.listing_class = record_q.cls;
-  assign ctl.listing_lag = now_q - job_time_q + cycle_t'(1);
+  assign ctl.listing_valid = init_done && class_listing && (class_count_q[listing_class] == '0);
+  assign ctl.listing_class = listing_class;
+  assign ctl.listing_lag   = now_q - (seq_listing ? job_time_q : lane_time) + cycle_t'(1);
 
   // --------------------------------------------------------------------------
   // Checker views

@@ -112,13 +112,14 @@ package nmt_sched_pkg;
   // --------------------------------------------------------------------------
   // Request contexts
   // --------------------------------------------------------------------------
-  localparam int unsigned CTX_W = 2;
+  localparam int unsigned CTX_W = 3;
 
   typedef enum logic [CTX_W-1:0] {
-    CTX_NONE   = 2'd0,
-    CTX_WAIT   = 2'd1,
-    CTX_GRANT  = 2'd2,
-    CTX_REFILL = 2'd3
+    CTX_NONE   = 3'd0,
+    CTX_WAIT   = 3'd1,
+    CTX_GRANT  = 3'd2,
+    CTX_REFILL = 3'd3,
+    CTX_EVENT  = 3'd4
   } sched_ctx_e;
 
   // --------------------------------------------------------------------------
@@ -160,29 +161,14 @@ package nmt_sched_pkg;
   // --------------------------------------------------------------------------
   // Sequencer states and job kinds
   // --------------------------------------------------------------------------
-  typedef enum logic [5:0] {
+  typedef enum logic [4:0] {
     SQ_IDLE,
     SQ_CMD_READ,
     SQ_CMD_VTIME,
     SQ_CMD_FLOW,
     SQ_CMD_LINK,
     SQ_CMD_RUN,
-    SQ_EV_LOOKUP,
-    SQ_EV_RECORD,
-    SQ_EV_TENANT,
-    SQ_EV_CLASSIFY,
-    SQ_EV_TAG,
-    SQ_EV_WRITE,
-    SQ_EV_IDLE,
-    SQ_EV_PUSH,
-    SQ_EV_PACE,
-    SQ_EV_RETAG,
-    SQ_RL_LOOKUP,
-    SQ_RL_RECORD,
-    SQ_EV_WAIT,
-    SQ_EV_LIST,
     SQ_ACT_TAG,
-    SQ_ACT_FILL,
     SQ_ACT_WAIT,
     SQ_ACT_PUSH,
     SQ_OC_TENANT,
@@ -195,6 +181,60 @@ package nmt_sched_pkg;
     SQ_RF_RECORD,
     SQ_WRITE_BACK
   } seq_state_e;
+
+  // Event lane steps
+  typedef enum logic [4:0] {
+    EV_IDLE,
+    EV_LOOKUP,
+    EV_RECORD,
+    EV_TENANT,
+    EV_CLASSIFY,
+    EV_TAG,
+    EV_PACE,
+    EV_RETAG,
+    EV_WAIT,
+    EV_LIST,
+    EV_WRITE,
+    EV_EMPTY,
+    EV_PUSH,
+    EV_POST,
+    EV_ACT_TAG,
+    EV_ACT_FILL,
+    EV_ACT_WAIT,
+    EV_ACT_PUSH,
+    EV_WRITE_BACK
+  } event_state_e;
+
+  // Why the event lane did not advance in a cycle
+  typedef enum logic [2:0] {
+    LANE_RUN,
+    LANE_TENANT,
+    LANE_ORDER,
+    LANE_PORT,
+    LANE_UNIT,
+    LANE_PHASE
+  } lane_wait_e;
+
+  // Requests of the event lane to the tag unit and the shaper
+  typedef struct packed {
+    nmt_vtime_pkg::vtime_op_e    op;
+    nmt_vtime_pkg::vtime_level_e level;
+    tenant_id_t                  parent;
+    tag_t                        tag;
+    len_t                        len;
+    inv_weight_t                 inv_weight;
+    logic                        new_backlog;
+    logic                        clamp;
+  } lane_vt_request_t;
+
+  typedef struct packed {
+    nmt_shaper_pkg::shaper_op_e op;
+    time_t                      now;
+    len_t                       len;
+    nmt_shaper_pkg::release_t   release_time;
+    inv_rate_t                  inv_rate;
+    logic                       new_backlog;
+  } lane_sh_request_t;
 
   typedef enum logic [1:0] {
     BACKLOG_NONE,

@@ -10,6 +10,7 @@ module nmt_sched_requests
   import nmt_vtime_pkg::*;
   import nmt_shaper_pkg::*;
   import nmt_sched_pkg::*;
+  import nmt_release_pkg::release_kind_e;
   import nmt_release_pkg::REL_FLOW;
   import nmt_release_pkg::REL_TENANT;
 #(
@@ -28,8 +29,6 @@ module nmt_sched_requests
           nmt_release_if.client       rel,
 
     // Job state
-    input logic                       becomes_head,
-    input logic                       becomes_head_read,
     input key_t                       class_clamp_q,
     input class_id_t                  class_q,
     input sigma_t                     class_sigma_q,
@@ -41,16 +40,10 @@ module nmt_sched_requests
     input inv_rate_t                  cmd_pace_q,
     input rate_t                      cmd_rate_q,
     input time_t                      dc_now_q,
-    input backlog_e                   event_backlog,
-    // Whole records come in, and each request uses a few of their fields.
-    /* verilator lint_off UNUSEDSIGNAL */
-    input event_t                     event_q,
-    /* verilator lint_on UNUSEDSIGNAL */
     input flow_id_t                   flow_q,
     input len_t                       head_len_q        [NUM_TENANTS],
     input time_t                      job_now_q,
     input tag_t                       listed_finish_q,
-    input logic                       pace_check,
     input logic                       phase_0,
     input logic                       phase_1,
     // Whole records come in, and each request uses a few of their fields.
@@ -75,14 +68,15 @@ module nmt_sched_requests
     input flow_status_t               refill_wr_status,
     input logic                       refill_wr_valid,
     input logic                       request_done_q,
-    input len_t                       served_len_q,
     input seq_state_e                 state_q,
-    input flow_status_t               status_q,
     // Whole records come in, and each request uses a few of their fields.
     /* verilator lint_off UNUSEDSIGNAL */
     input tenant_rec_t                table_rd_data,
     /* verilator lint_on UNUSEDSIGNAL */
+    // Commands leave only the tenant's virtual time in the tags.
+    /* verilator lint_off UNUSEDSIGNAL */
     input flow_tags_t                 tags_q,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic                       take_decision,
     input tenant_id_t                 tenant_q,
     input logic                       tenants_done,
@@ -112,6 +106,35 @@ module nmt_sched_requests
     input logic         cmd_vt_valid,
     input key_t         cmd_vt_key,
 
+    // Event lane
+    input  tenant_id_t       lane_tenant,
+    input  class_id_t        lane_class,
+    input  flow_id_t         lane_flow,
+    input  len_t             lane_len,
+    input  flow_tags_t       lane_tags,
+    input  logic             lane_lookup_valid,
+    input  logic             lane_write_valid,
+    input  flow_status_t     lane_write_status,
+    input  logic             lane_write_len_en,
+    input  logic             lane_rekey_wr_valid,
+    input  logic             lane_vt_valid,
+    input  lane_vt_request_t lane_vt_request,
+    output logic             lane_vt_ready,
+    input  logic             lane_sh_valid,
+    input  lane_sh_request_t lane_sh_request,
+    output logic             lane_sh_ready,
+    input  logic             lane_flows_valid,
+    input  olist_entry_t     lane_flows_entry,
+    output logic             lane_flows_ready,
+    input  logic             lane_tenants_valid,
+    input  olist_entry_t     lane_tenants_entry,
+    output logic             lane_tenants_ready,
+    input  logic             lane_rel_valid,
+    input  release_kind_e    lane_rel_kind,
+    input  entry_id_t        lane_rel_id,
+    input  release_t         lane_rel_time,
+    output logic             lane_rel_ready,
+
     // Table read and port grants
     output logic                           table_rd_en,
     output logic [$clog2(NUM_TENANTS)-1:0] table_rd_addr,
@@ -129,6 +152,9 @@ module nmt_sched_requests
 
   logic seq_list_valid;
   logic seq_tags_valid;
+  logic seq_tenants_valid;
+  logic seq_sh_valid;
+  logic seq_rel_valid;
 
   always_comb begin
     // Tenant table reads
@@ -199,18 +225,18 @@ module nmt_sched_requests
     tenants.mnt_tag           = '0;
 
     // Flow table
-    ft_evt.lookup_valid       = 1'b0;
-    ft_evt.lookup_flow        = flow_q;
-    ft_evt.write_valid        = 1'b0;
-    ft_evt.write_flow         = flow_q;
-    ft_evt.write_status       = status_q;
-    ft_evt.write_len_en       = 1'b0;
-    ft_evt.write_len          = event_q.len;
-    ft_evt.rekey_rd_valid     = 1'b0;
-    ft_evt.rekey_rd_flow      = flow_q;
-    ft_evt.rekey_wr_valid     = 1'b0;
-    ft_evt.rekey_wr_flow      = flow_q;
-    ft_evt.rekey_wr_tags      = tags_q;
+    ft_evt.lookup_valid       = lane_lookup_valid;
+    ft_evt.lookup_flow        = lane_flow;
+    ft_evt.write_valid        = lane_write_valid;
+    ft_evt.write_flow         = lane_flow;
+    ft_evt.write_status       = lane_write_status;
+    ft_evt.write_len_en       = lane_write_len_en;
+    ft_evt.write_len          = lane_len;
+    ft_evt.rekey_rd_valid     = lane_lookup_valid;
+    ft_evt.rekey_rd_flow      = lane_flow;
+    ft_evt.rekey_wr_valid     = lane_rekey_wr_valid;
+    ft_evt.rekey_wr_flow      = lane_flow;
+    ft_evt.rekey_wr_tags      = lane_tags;
     ft_sched.grant_valid      = 1'b0;
     ft_sched.grant_flow       = record_q.head_flow;
     ft_sched.grant_status     = '0;
@@ -218,7 +244,7 @@ module nmt_sched_requests
     ft_sched.refill_rd_flow   = flow_q;
     ft_sched.refill_wr_valid  = 1'b0;
     ft_sched.refill_wr_flow   = flow_q;
-    ft_sched.refill_wr_status = status_q;
+    ft_sched.refill_wr_status = '0;
     ft_sched.push_valid       = 1'b0;
     ft_sched.push_flow        = '0;
     ft_sched.push_status      = '0;
@@ -241,7 +267,7 @@ module nmt_sched_requests
     rel.push_valid            = 1'b0;
     rel.push_kind             = REL_FLOW;
     rel.push_id               = entry_id_t'(flow_q);
-    rel.push_time             = tags_q.next_release;
+    rel.push_time             = '0;
 
     // Root and grant FIFO
     root.dec_valid            = 1'b0;
@@ -330,109 +356,6 @@ module nmt_sched_requests
 
       SQ_CMD_LINK: ft_cmd.link_valid = 1'b1;
 
-      SQ_EV_LOOKUP, SQ_RL_LOOKUP: begin
-        ft_evt.lookup_valid   = phase_0;
-        ft_evt.rekey_rd_valid = phase_0;
-      end
-
-      SQ_EV_TENANT: table_rd_en = 1'b1;
-
-      SQ_EV_CLASSIFY: begin
-        if (((event_backlog == BACKLOG_NEW) || (event_backlog == BACKLOG_CONTINUED)) &&
-            !pace_check) begin
-          vt.req_valid       = 1'b1;
-          vt.req_op          = VT_TAG;
-          vt.req_tag         = tags_q.finish;
-          vt.req_len         = event_q.len;
-          vt.req_inv_weight  = tags_q.inv_weight;
-          vt.req_new_backlog = event_backlog == BACKLOG_NEW;
-          vt.req_clamp       = becomes_head_read;
-        end
-      end
-
-      // Release time: the later of the stored time and now on a new backlog,
-      // advanced by the granted frame after a grant
-      SQ_EV_PACE: begin
-        sh.req_valid       = !request_done_q;
-        sh.req_op          = SH_PACE;
-        sh.req_now         = job_now_q;
-        sh.req_release     = tags_q.next_release;
-        sh.req_len         = (event_backlog == BACKLOG_NEW) ? '0 : served_len_q;
-        sh.req_inv_rate    = tags_q.inv_rate;
-        sh.req_new_backlog = event_backlog == BACKLOG_NEW;
-        sh.req_ctx         = CTX_W'(CTX_WAIT);
-      end
-
-      SQ_EV_RETAG: begin
-        vt.req_valid       = 1'b1;
-        vt.req_op          = VT_TAG;
-        vt.req_tag         = tags_q.finish;
-        vt.req_len         = event_q.len;
-        vt.req_inv_weight  = tags_q.inv_weight;
-        vt.req_new_backlog = event_backlog == BACKLOG_NEW;
-        vt.req_clamp       = becomes_head;
-      end
-
-      SQ_EV_WAIT: begin
-        ft_evt.write_valid        = phase_0;
-        ft_evt.write_len_en       = 1'b1;
-        ft_evt.write_status.state = FS_WAITING;
-        ft_evt.rekey_wr_valid     = phase_0;
-      end
-
-      SQ_EV_LIST: begin
-        rel.push_valid = 1'b1;
-        rel.push_kind  = REL_FLOW;
-        rel.push_id    = entry_id_t'(flow_q);
-        rel.push_time  = tags_q.next_release;
-      end
-
-      // The tenant's own tag needs only its record and the head length, so
-      // an inactive tenant is tagged right behind its flow.
-      SQ_EV_TAG: begin
-        if ((record_q.phase == TENANT_INACTIVE) && !request_done_q) begin
-          vt.req_valid       = 1'b1;
-          vt.req_op          = VT_TAG;
-          vt.req_level       = VT_CLASS;
-          vt.req_parent      = tenant_id_t'(record_q.cls);
-          vt.req_tag         = record_q.finish;
-          vt.req_len         = event_q.len;
-          vt.req_inv_weight  = record_q.inv_weight;
-          vt.req_new_backlog = 1'b1;
-        end
-      end
-
-      SQ_EV_WRITE: begin
-        ft_evt.write_valid        = phase_0;
-        ft_evt.write_len_en       = 1'b1;
-        ft_evt.write_status.state = becomes_head ? FS_HEAD : FS_LISTED;
-        ft_evt.rekey_wr_valid     = phase_0;
-      end
-
-      SQ_EV_IDLE: begin
-        ft_evt.write_valid        = phase_0;
-        ft_evt.write_status.state = FS_IDLE;
-        ft_evt.rekey_wr_valid     = phase_0 && (tags_q.inv_rate != '0);
-      end
-
-      SQ_EV_PUSH: begin
-        flows.dec_valid = 1'b1;
-        flows.dec_op = OL_PUSH;
-        flows.dec_entry = '{
-            id: entry_id_t'(flow_q),
-            rank: tag_key(tags_q.finish),
-            key: tag_key(tags_q.start)
-        };
-      end
-
-      // Bucket filled at a new backlog of the tenant
-      SQ_ACT_FILL: begin
-        sh.req_valid = !request_done_q;
-        sh.req_op    = SH_FILL;
-        sh.req_len   = '0;
-        sh.req_ctx   = CTX_W'(CTX_WAIT);
-      end
-
       SQ_ACT_WAIT: begin
         rel.push_valid = 1'b1;
         rel.push_kind  = REL_TENANT;
@@ -498,9 +421,59 @@ module nmt_sched_requests
       default: ;
     endcase
 
-    // Refill requests on ports that the sequencer leaves free
-    seq_vt_valid = vt.req_valid;
-    if (!seq_vt_valid && refill_vt_valid) begin
+    // Event lane requests on ports that the sequencer leaves free
+    seq_vt_valid  = vt.req_valid;
+    lane_vt_ready = !seq_vt_valid && vt.req_ready && init_done;
+    if (!seq_vt_valid && lane_vt_valid) begin
+      vt.req_valid       = 1'b1;
+      vt.req_op          = lane_vt_request.op;
+      vt.req_level       = lane_vt_request.level;
+      vt.req_parent      = lane_vt_request.parent;
+      vt.req_parent_new  = lane_vt_request.parent;
+      vt.req_tag         = lane_vt_request.tag;
+      vt.req_len         = lane_vt_request.len;
+      vt.req_inv_weight  = lane_vt_request.inv_weight;
+      vt.req_new_backlog = lane_vt_request.new_backlog;
+      vt.req_clamp       = lane_vt_request.clamp;
+      vt.req_ctx         = CTX_W'(CTX_EVENT);
+    end
+
+    seq_sh_valid  = sh.req_valid;
+    lane_sh_ready = !seq_sh_valid && sh.req_ready && init_done;
+    if (!seq_sh_valid && lane_sh_valid) begin
+      sh.req_valid       = 1'b1;
+      sh.req_op          = lane_sh_request.op;
+      sh.req_tenant      = lane_tenant;
+      sh.req_now         = lane_sh_request.now;
+      sh.req_len         = lane_sh_request.len;
+      sh.req_release     = lane_sh_request.release_time;
+      sh.req_inv_rate    = lane_sh_request.inv_rate;
+      sh.req_new_backlog = lane_sh_request.new_backlog;
+      sh.req_init        = 1'b0;
+      sh.req_ctx         = CTX_W'(CTX_EVENT);
+    end
+
+    seq_tenants_valid  = tenants.dec_valid;
+    lane_tenants_ready = !seq_tenants_valid && tenants.dec_ready && init_done;
+    if (!seq_tenants_valid && lane_tenants_valid) begin
+      tenants.dec_valid  = 1'b1;
+      tenants.dec_op     = OL_PUSH;
+      tenants.dec_parent = lane_class;
+      tenants.dec_entry  = lane_tenants_entry;
+      tenants.dec_key    = '0;
+    end
+
+    seq_rel_valid  = rel.push_valid;
+    lane_rel_ready = !seq_rel_valid && rel.push_ready && init_done;
+    if (!seq_rel_valid && lane_rel_valid) begin
+      rel.push_valid = 1'b1;
+      rel.push_kind  = lane_rel_kind;
+      rel.push_id    = lane_rel_id;
+      rel.push_time  = lane_rel_time;
+    end
+
+    // Refill requests on ports that neither the sequencer nor the lane use
+    if (!seq_vt_valid && !lane_vt_valid && refill_vt_valid) begin
       vt.req_valid      = 1'b1;
       vt.req_op         = refill_vt_op;
       vt.req_level      = VT_TENANT;
@@ -511,17 +484,25 @@ module nmt_sched_requests
       vt.req_parent_new = refill_vt_parent;
       vt.req_ctx        = refill_vt_wait ? CTX_W'(CTX_REFILL) : CTX_W'(CTX_NONE);
     end
-    refill_vt_ready = !seq_vt_valid && vt.req_ready && init_done;
+    refill_vt_ready  = !seq_vt_valid && !lane_vt_valid && vt.req_ready && init_done;
 
-    seq_list_valid  = flows.dec_valid;
-    if (!seq_list_valid && refill_list_valid) begin
+    seq_list_valid   = flows.dec_valid;
+    lane_flows_ready = !seq_list_valid && flows.dec_ready && init_done;
+    if (!seq_list_valid && lane_flows_valid) begin
+      flows.dec_valid  = 1'b1;
+      flows.dec_op     = OL_PUSH;
+      flows.dec_parent = lane_tenant;
+      flows.dec_entry  = lane_flows_entry;
+      flows.dec_tag    = '0;
+    end
+    if (!seq_list_valid && !lane_flows_valid && refill_list_valid) begin
       flows.dec_valid  = 1'b1;
       flows.dec_op     = refill_list_op;
       flows.dec_parent = refill_list_parent;
       flows.dec_entry  = refill_list_entry;
       flows.dec_key    = refill_list_key;
     end
-    refill_list_ready = !seq_list_valid && flows.dec_ready && init_done;
+    refill_list_ready = !seq_list_valid && !lane_flows_valid && flows.dec_ready && init_done;
 
     seq_tags_valid    = ft_evt.rekey_rd_valid;
     refill_rd_ready   = phase_0 && !seq_tags_valid && init_done;
