@@ -942,6 +942,95 @@
   endtask
 
   // --------------------------------------------------------------------------
+  // PUSH_DEQ with its push and removal in different sublists
+  // --------------------------------------------------------------------------
+  // Full sublists S0 to S2 and a partly full S3, with late keys except the
+  // early entries named below. A PUSH_DEQ takes an early entry from one
+  // sublist and pushes e into another, and the decisions in the next slots
+  // must see both edits. Some layouts need a split or a borrow, or free the
+  // sublist of the removal.
+  task automatic test_side_push(input int rounds);
+    int p;
+    int tail;
+    int count;
+    int late;
+    int early;
+    int e;
+    int moved;
+    int keys[$];
+    back_to_back();
+    for (int round = 0; round < rounds; round++) begin
+      p = round % int'(PARENTS);
+      tail = (round % 6 == 3) ? 1 : 1 + int'(rnd(ENTRIES - 1));
+      count = 3 * ENTRIES + tail;
+      late = base[p] + 1000;
+      early = base[p] + 10;
+      keys.delete();
+      for (int i = 0; i < count; i++) keys.push_back(late + int'(rnd(100)));
+      case (round % 6)
+        0, 5: keys[0] = early;
+        1, 2, 4: keys[2*ENTRIES] = early;
+        default: keys[3*ENTRIES] = early;
+      endcase
+      fill_ascending(DEC, p, count, keys);
+      wait_quiet();
+      moved = id_at(p, 2 * ENTRIES - 1);
+
+      case (round % 6)
+        0: begin
+          // Removal from S0 and push into S3, then a decision that must
+          // take e and a push behind it into S3
+          put_push(DEC, OL_PUSH_DEQ, p, rank_inside(p, 3), early + 20, early + 5);
+          e = last_id(DEC);
+          put(DEC, make_request(OL_DEQ, p, 0, early + 30));
+          put_push(DEC, OL_PUSH, p, rank_inside(p, 3), late, 0);
+        end
+        1: begin
+          // Removal from S2, push into S3 next to it, which borrows
+          put_push(DEC, OL_PUSH_DEQ, p, rank_inside(p, 3), early + 20, early + 5);
+          e = last_id(DEC);
+          put(DEC, make_request(OL_DEQ, p, 0, early + 30));
+        end
+        2: begin
+          // The pushed entry precedes the winner and is eligible itself
+          put_push(DEC, OL_PUSH_DEQ, p, rank_inside(p, 1), early - 5, early + 5);
+          e = last_id(DEC);
+          put(DEC, make_request(OL_DEQ, p, 0, early + 5));
+        end
+        3: begin
+          // S1 made partly full first, then the removal empties S3
+          put(DEC, make_request(OL_EXTRACT, p, id_at(p, ENTRIES + 1), 0));
+          wait_quiet();
+          put_push(DEC, OL_PUSH_DEQ, p, rank_inside(p, 1), early + 20, early + 5);
+          e = last_id(DEC);
+          put(DEC, make_request(OL_DEQ, p, 0, early + 30));
+          put_push(DEC, OL_PUSH, p, rank_inside(p, 1), late, 0);
+        end
+        4: begin
+          // Push into full S1 with a split, removal from S2 with a borrow
+          put_push(DEC, OL_PUSH_DEQ, p, rank_inside(p, 1), early + 20, early + 5);
+          e = last_id(DEC);
+          put(DEC, make_request(OL_DEQ, p, 0, early + 30));
+          put(DEC, make_request(OL_EXTRACT, p, moved, 0));
+        end
+        default: begin
+          // Two PUSH_DEQs back to back on the same pair of sublists
+          put_push(DEC, OL_PUSH_DEQ, p, rank_inside(p, 3), early + 20, early + 5);
+          e = last_id(DEC);
+          put_push(DEC, OL_PUSH_DEQ, p, rank_inside(p, 3), late, early + 30);
+        end
+      endcase
+
+      // The pushed entry is found where the location table says
+      put(DEC, make_request(OL_EXTRACT, p, e, 0));
+      put(DEC, make_request(OL_DEQ_HEAD, p, 0, 0));
+      put(DEC, make_request(OL_DEQ, p, 0, late + 200));
+      wait_quiet();
+      empty_parent(p);
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
   // Freed sublist pushed into
   // --------------------------------------------------------------------------
   // Parent P holds V (full), X (full), Y (one entry) and parent Q two full
@@ -1193,6 +1282,7 @@
       "split-borrow": test_split_borrow(count);
       "pushed-split": test_pushed_split(count);
       "freed":        test_freed(count);
+      "side-push":    test_side_push(count);
       "behind":       test_behind(count);
       "clamp-round":  test_clamp_round(count);
       "clamp-dirty":  test_clamp_dirty(count);

@@ -389,6 +389,7 @@ module nmt_olist
   op_t  compare_next;
   op_t  encode_row_next;
   row_t compare_row;
+  row_t compare_push_row;
 
   nmt_olist_stages #(
       .PARENTS  (PARENTS),
@@ -402,25 +403,26 @@ module nmt_olist
       .TAG_W    (TAG_W),
       .HEAD_N   (HEAD_N)
   ) u_stages (
-      .clk           (clk),
-      .advance       (advance),
-      .summary_in    (pipe[ST_SUMMARY]),
-      .summary_desc  (desc_q[0]),
-      .located_ptr   (loc_q),
-      .summary_out   (summary_next),
-      .encode_in     (pipe[ST_ENCODE]),
-      .encode_out    (encode_next),
-      .choose_in     (pipe[ST_CHOOSE]),
-      .choose_desc   (desc_q[ST_CHOOSE-ST_SUMMARY]),
-      .choose_out    (choose_next),
-      .plan_in       (pipe[ST_PLAN]),
-      .plan_desc     (desc_q[ST_PLAN-ST_SUMMARY]),
-      .plan_out      (plan_next),
-      .compare_in    (pipe[ST_ROW_CMP]),
-      .compare_row   (compare_row),
-      .compare_out   (compare_next),
-      .encode_row_in (pipe[ST_ROW_ENC]),
-      .encode_row_out(encode_row_next)
+      .clk             (clk),
+      .advance         (advance),
+      .summary_in      (pipe[ST_SUMMARY]),
+      .summary_desc    (desc_q[0]),
+      .located_ptr     (loc_q),
+      .summary_out     (summary_next),
+      .encode_in       (pipe[ST_ENCODE]),
+      .encode_out      (encode_next),
+      .choose_in       (pipe[ST_CHOOSE]),
+      .choose_desc     (desc_q[ST_CHOOSE-ST_SUMMARY]),
+      .choose_out      (choose_next),
+      .plan_in         (pipe[ST_PLAN]),
+      .plan_desc       (desc_q[ST_PLAN-ST_SUMMARY]),
+      .plan_out        (plan_next),
+      .compare_in      (pipe[ST_ROW_CMP]),
+      .compare_row     (compare_row),
+      .compare_push_row(compare_push_row),
+      .compare_out     (compare_next),
+      .encode_row_in   (pipe[ST_ROW_ENC]),
+      .encode_row_out  (encode_row_next)
   );
 
   // Same-parent hazards
@@ -503,25 +505,26 @@ module nmt_olist
       .TAG_W    (TAG_W),
       .HEAD_N   (HEAD_N)
   ) u_row_path (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .advance      (advance),
-      .advance_q    (advance_q),
-      .read_op      (pipe[ST_ROW_READ]),
-      .land_op      (pipe[ST_ROW_LAND]),
-      .write_op     (pipe[ST_WRITE]),
-      .edited_target(edit_target_row),
-      .edited_other (edit_other_row),
-      .compare_row  (compare_row),
-      .edit_left    (edit_left),
-      .edit_target  (edit_target),
-      .edit_right   (edit_right),
-      .write_rows   (write_rows),
-      .read_stall   (stall_row_read),
-      .write_stall  (stall_row_write),
-      .bank_wr_en   (bank_wr_en),
-      .bank_wr_addr (bank_wr_addr),
-      .bank_wr_data (bank_wr_data)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .advance         (advance),
+      .advance_q       (advance_q),
+      .read_op         (pipe[ST_ROW_READ]),
+      .land_op         (pipe[ST_ROW_LAND]),
+      .write_op        (pipe[ST_WRITE]),
+      .edited_target   (edit_target_row),
+      .edited_other    (edit_other_row),
+      .compare_row     (compare_row),
+      .compare_push_row(compare_push_row),
+      .edit_left       (edit_left),
+      .edit_target     (edit_target),
+      .edit_right      (edit_right),
+      .write_rows      (write_rows),
+      .read_stall      (stall_row_read),
+      .write_stall     (stall_row_write),
+      .bank_wr_en      (bank_wr_en),
+      .bank_wr_addr    (bank_wr_addr),
+      .bank_wr_data    (bank_wr_data)
   );
 
   // --------------------------------------------------------------------------

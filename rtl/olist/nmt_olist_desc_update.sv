@@ -26,6 +26,9 @@ module nmt_olist_desc_update
     input  logic                                               other_freed,
     input  key_t                                               other_min_rank,
     input  key_t                                               other_min_key,
+    // Sublist of a pushed entry, which takes the other sublist's summary
+    input  logic                                               push_valid,
+    input  logic [                          $clog2(SLOTS)-1:0] push_slot,
     output logic [                                 DESC_W-1:0] desc_out
 );
 
@@ -91,6 +94,11 @@ module nmt_olist_desc_update
       patched.slot[other_slot].min_rank = other_min_rank;
       patched.slot[other_slot].min_key  = other_min_key;
     end
+    if (push_valid) begin
+      patched.slot[push_slot].count    = other_count;
+      patched.slot[push_slot].min_rank = other_min_rank;
+      patched.slot[push_slot].min_key  = other_min_key;
+    end
   end
 
   // --------------------------------------------------------------------------
@@ -118,7 +126,7 @@ module nmt_olist_desc_update
 
     if (insert) begin
       result.total = patched.total + TOTAL_W'(1);
-    end else if (remove) begin
+    end else if (remove && !push_valid) begin
       result.total = patched.total - TOTAL_W'(1);
     end
   end

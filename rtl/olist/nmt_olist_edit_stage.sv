@@ -75,6 +75,9 @@ module nmt_olist_edit_stage
   logic               swap;
   logic               entry_wins;
   logic               need_alloc;
+  logic               side_push;
+  row_t               edit_other_row;
+  row_t               push_row;
 
   always_comb begin
     logic winner_first;
@@ -86,6 +89,7 @@ module nmt_olist_edit_stage
     insert = edit_in.valid && edit_in.insert;
     need_alloc = insert &&
         (edit_in.list_empty || (edit_in.count_target == FULL && !edit_in.split_right));
+    side_push = remove && edit_in.side_push;
   end
 
   nmt_olist_edit #(
@@ -119,7 +123,7 @@ module nmt_olist_edit_stage
       .target_write    (target_write),
       .target_freed    (target_freed),
       .other_kind      (other_kind),
-      .other_row       (other_row),
+      .other_row       (edit_other_row),
       .other_count     (other_count),
       .other_write     (other_write),
       .other_freed     (other_freed),
@@ -131,6 +135,26 @@ module nmt_olist_edit_stage
       .head_changed    (head_changed),
       .head_entry      (head)
   );
+
+  // --------------------------------------------------------------------------
+  // Pushed entry in its own sublist
+  // --------------------------------------------------------------------------
+  // The sublist of a PUSH_DEQ's pushed entry has room and arrives in the left
+  // row, so the entry is inserted there and the row is written as the other
+  // sublist of the operation.
+  always_comb begin
+    for (int unsigned slot = 0; slot < ENTRIES; slot++) begin
+      if (CNT_W'(slot) < edit_in.push_position) begin
+        push_row[slot] = row_left[slot];
+      end else if (CNT_W'(slot) == edit_in.push_position) begin
+        push_row[slot] = edit_in.entry;
+      end else begin
+        push_row[slot] = row_left[slot-1];
+      end
+    end
+  end
+
+  assign other_row = side_push ? push_row : edit_other_row;
 
   // --------------------------------------------------------------------------
   // Sublist allocation
@@ -158,7 +182,9 @@ module nmt_olist_edit_stage
     if (op.kind != KIND_INSERT) begin
       op.result = (entry_wins || op.status != OLS_OK) ? op.entry : removed;
     end
-    op.again = op.kind == KIND_PUSH_DEQ && op.status == OLS_OK && !entry_wins && !op.swap;
+    op.again = op.kind == KIND_PUSH_DEQ && op.status == OLS_OK && !entry_wins && !op.swap &&
+        !op.side_push;
+    op.side_push = side_push;
     if (op.kind == KIND_INSERT) begin
       op.head_changed = op.head_changed || head_changed;
     end else begin
@@ -183,6 +209,13 @@ module nmt_olist_edit_stage
     endcase
     op.loc_entry_valid = LOC_EN && entry_moved;
     op.loc_entry_ptr   = entry_to_other ? op.other_ptr : op.ptr_target;
+    if (side_push) begin
+      op.other_ptr       = op.ptr_push;
+      op.other_count     = op.count_push + CNT_W'(1);
+      op.other_write     = 1'b1;
+      op.loc_entry_valid = LOC_EN;
+      op.loc_entry_ptr   = op.ptr_push;
+    end
     op.loc_shift_valid = LOC_EN && shifted_valid;
     op.loc_shift_id    = shifted_id;
     op.loc_shift_ptr   = shifted_to_other ? op.other_ptr : op.ptr_target;

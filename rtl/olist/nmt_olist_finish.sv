@@ -128,14 +128,19 @@ module nmt_olist_finish
   // Descriptor update
   // --------------------------------------------------------------------------
   slot_index_t finish_slot;
+  slot_index_t push_slot;
 
   // Earlier operations on the parent may have moved the slots, so the
   // change is placed by the pointer of its sublist.
   always_comb begin
     finish_slot = '0;
+    push_slot   = '0;
     for (int slot = SLOTS - 1; slot >= 0; slot--) begin
       if (USED_W'(slot) < finish_desc.used && finish_desc.slot[slot].ptr == finish.ptr_target) begin
         finish_slot = SLOT_W'(slot);
+      end
+      if (USED_W'(slot) < finish_desc.used && finish_desc.slot[slot].ptr == finish.ptr_push) begin
+        push_slot = SLOT_W'(slot);
       end
     end
   end
@@ -161,6 +166,8 @@ module nmt_olist_finish
       .other_freed    (finish.other_freed),
       .other_min_rank (finish.other_min_rank),
       .other_min_key  (other_min_key),
+      .push_valid     (finish.side_push),
+      .push_slot      (push_slot),
       .desc_out       (desc_new)
   );
 

@@ -28,6 +28,7 @@ module nmt_olist_row_path
     edited_target,
     edited_other,
     compare_row,
+    compare_push_row,
     edit_left,
     edit_target,
     edit_right,
@@ -56,6 +57,7 @@ module nmt_olist_row_path
   input row_t edited_target;
   input row_t edited_other;
   output row_t compare_row;
+  output row_t compare_push_row;
   output row_t edit_left;
   output row_t edit_target;
   output row_t edit_right;
@@ -67,7 +69,9 @@ module nmt_olist_row_path
   output row_t bank_wr_data[BANKS];
 
   // An operation needs at most one neighbour row unless the head report
-  // spans the left sublist, so lists with one head entry read two rows.
+  // spans the left sublist, so lists with one head entry read two rows. The
+  // sublist of a pushed entry edited in the same pass takes the left row,
+  // which such an operation does not otherwise read.
   localparam int unsigned ROW_READS = (HEAD_N > 1) ? 3 : 2;
   localparam int unsigned ROW_LEFT = 0;
   localparam int unsigned ROW_TARGET = 1;
@@ -127,6 +131,15 @@ module nmt_olist_row_path
       land_ptr[ROW_LEFT]  = land_op.read_left ? land_op.ptr_left : land_op.ptr_right;
       read_need[ROW_LEFT] = read_op.valid && (read_op.read_left || read_op.read_right);
     end
+
+    // Pushed entry's sublist
+    if (read_op.side_push) begin
+      read_ptr[ROW_LEFT]  = read_op.ptr_push;
+      read_need[ROW_LEFT] = read_op.valid;
+    end
+    if (land_op.side_push) begin
+      land_ptr[ROW_LEFT] = land_op.ptr_push;
+    end
   end
 
   assign write_ptr[0] = write_op.ptr_target;
@@ -175,10 +188,11 @@ module nmt_olist_row_path
     end
   end
 
-  assign compare_row = land_rows[ROW_TARGET];
-  assign edit_left   = edit_rows_q[ROW_LEFT];
-  assign edit_target = edit_rows_q[ROW_TARGET];
-  assign edit_right  = edit_rows_q[ROW_RIGHT];
-  assign write_rows  = write_row_q;
+  assign compare_row      = land_rows[ROW_TARGET];
+  assign compare_push_row = land_rows[ROW_LEFT];
+  assign edit_left        = edit_rows_q[ROW_LEFT];
+  assign edit_target      = edit_rows_q[ROW_TARGET];
+  assign edit_right       = edit_rows_q[ROW_RIGHT];
+  assign write_rows       = write_row_q;
 
 endmodule

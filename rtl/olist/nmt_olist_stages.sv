@@ -34,6 +34,7 @@ module nmt_olist_stages
     plan_out,
     compare_in,
     compare_row,
+    compare_push_row,
     compare_out,
     encode_row_in,
     encode_row_out
@@ -69,6 +70,7 @@ module nmt_olist_stages
   // Row compares and encodes
   input op_t compare_in;
   input row_t compare_row;
+  input row_t compare_push_row;
   output op_t compare_out;
   input op_t encode_row_in;
   output op_t encode_row_out;
@@ -297,11 +299,21 @@ module nmt_olist_stages
       // sublist of the push or from its neighbours.
       if (op.kind != KIND_INSERT) begin
         op.mark_push = op.kind == KIND_PUSH_DEQ && op.status == OLS_OK && op.has_winner && !op.swap;
+        op.count_push = desc.slot[op.push_slot].count;
+
+        // The pushed entry goes in with the removal when its sublist has
+        // room, the removal needs no neighbour row, and neither edit can
+        // reach the first entries through the other sublist.
+        op.side_push = op.mark_push && op.count_push != FULL &&
+            !op.borrow_left && !op.borrow_right && !op.read_left && !op.read_right &&
+            op.push_slot != '0 &&
+            !(op.push_slot == SLOT_W'(1) && desc.slot[0].count <= CNT_W'(HEAD_N + 1));
+
         op.mark_push_right = op.mark_push && USED_W'(op.push_slot) + USED_W'(1) < desc.used &&
             desc.slot[op.push_slot].count == FULL;
         op.ptr_push = desc.slot[op.push_slot].ptr;
         op.ptr_push_right = desc.slot[op.push_slot+SLOT_W'(1)].ptr;
-        op.barrier = op.mark_push && (op.push_slot == '0 ||
+        op.barrier = op.mark_push && !op.side_push && (op.push_slot == '0 ||
             (op.push_slot == SLOT_W'(1) && desc.slot[0].count <= CNT_W'(HEAD_N + 1)) ||
             (target_full && USED_W'(op.push_slot) + USED_W'(2) >= USED_W'(op.slot) &&
              USED_W'(op.push_slot) <= USED_W'(op.slot) + USED_W'(2)));
@@ -319,6 +331,10 @@ module nmt_olist_stages
         op.rank_gt[entry]    = live && !key_le(compare_row[entry].rank, op.entry.rank);
         op.key_le_row[entry] = live && key_le(compare_row[entry].key, op.key_eff);
         op.id_eq[entry]      = live && (compare_row[entry].id == op.entry.id);
+      end
+      for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+        op.push_rank_gt[entry] = CNT_W'(entry) < op.count_push &&
+            !key_le(compare_push_row[entry].rank, op.entry.rank);
       end
       compare_out = op;
     end
@@ -347,6 +363,15 @@ module nmt_olist_stages
         end
       end
       op.insert_position = insert_at;
+
+      // Place of a pushed entry in its own sublist
+      op.push_position   = op.count_push;
+      for (int entry = ENTRIES - 1; entry >= 0; entry--) begin
+        if (op.push_rank_gt[entry]) begin
+          op.push_position = CNT_W'(entry);
+        end
+      end
+
       case (op.kind)
         KIND_PUSH, KIND_INSERT: op.position = insert_at;
         KIND_EXTRACT: begin

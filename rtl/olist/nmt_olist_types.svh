@@ -112,6 +112,11 @@ typedef struct packed {
   logic                      mark_push_right;
   ptr_t                      ptr_push;
   ptr_t                      ptr_push_right;
+  // Pushed entry of a PUSH_DEQ edited in the same pass
+  logic                      side_push;
+  count_t                    count_push;
+  logic [ENTRIES-1:0]        push_rank_gt;
+  logic [CNT_W-1:0]          push_position;
   // Request summary compares
   logic [SLOTS-1:0]          rank_le;
   logic [SLOTS-1:0]          eligible;
