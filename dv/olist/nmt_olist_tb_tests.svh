@@ -947,8 +947,8 @@
   // Full sublists S0 to S2 and a partly full S3, with late keys except the
   // early entries named below. A PUSH_DEQ takes an early entry from one
   // sublist and pushes e into another, and the decisions in the next slots
-  // must see both edits. Some layouts need a split or a borrow, or free the
-  // sublist of the removal.
+  // must see both edits. Some layouts split the sublist of the push into
+  // a new sublist or into S3, borrow for the removal, or free its sublist.
   task automatic test_side_push(input int rounds);
     int p;
     int tail;
@@ -961,22 +961,22 @@
     back_to_back();
     for (int round = 0; round < rounds; round++) begin
       p = round % int'(PARENTS);
-      tail = (round % 6 == 3) ? 1 : 1 + int'(rnd(ENTRIES - 1));
+      tail = (round % 9 == 3 || round % 9 == 8) ? 1 : 1 + int'(rnd(ENTRIES - 1));
       count = 3 * ENTRIES + tail;
       late = base[p] + 1000;
       early = base[p] + 10;
       keys.delete();
       for (int i = 0; i < count; i++) keys.push_back(late + int'(rnd(100)));
-      case (round % 6)
-        0, 5: keys[0] = early;
+      case (round % 9)
+        0, 5, 6, 7: keys[0] = early;
         1, 2, 4: keys[2*ENTRIES] = early;
         default: keys[3*ENTRIES] = early;
       endcase
       fill_ascending(DEC, p, count, keys);
       wait_quiet();
-      moved = id_at(p, 2 * ENTRIES - 1);
+      moved = id_at(p, ((round % 9 == 7) ? 3 : 2) * ENTRIES - 1);
 
-      case (round % 6)
+      case (round % 9)
         0: begin
           // Removal from S0 and push into S3, then a decision that must
           // take e and a push behind it into S3
@@ -1008,6 +1008,29 @@
         end
         4: begin
           // Push into full S1 with a split, removal from S2 with a borrow
+          put_push(DEC, OL_PUSH_DEQ, p, rank_inside(p, 1), early + 20, early + 5);
+          e = last_id(DEC);
+          put(DEC, make_request(OL_DEQ, p, 0, early + 30));
+          put(DEC, make_request(OL_EXTRACT, p, moved, 0));
+        end
+        6: begin
+          // Removal from S0 and push into full S1, whose tail goes into a
+          // new sublist
+          put_push(DEC, OL_PUSH_DEQ, p, rank_inside(p, 1), early + 20, early + 5);
+          e = last_id(DEC);
+          put(DEC, make_request(OL_DEQ, p, 0, early + 30));
+          put(DEC, make_request(OL_EXTRACT, p, moved, 0));
+        end
+        7: begin
+          // Removal from S0 and push into full S2, whose tail goes into S3
+          put_push(DEC, OL_PUSH_DEQ, p, rank_inside(p, 2), early + 20, early + 5);
+          e = last_id(DEC);
+          put(DEC, make_request(OL_DEQ, p, 0, early + 30));
+          put(DEC, make_request(OL_EXTRACT, p, moved, 0));
+        end
+        8: begin
+          // Removal empties S3 while the push into full S1 makes a new
+          // sublist
           put_push(DEC, OL_PUSH_DEQ, p, rank_inside(p, 1), early + 20, early + 5);
           e = last_id(DEC);
           put(DEC, make_request(OL_DEQ, p, 0, early + 30));

@@ -69,7 +69,7 @@ OLIST_TESTS := \
   split-borrow:reduced:split-borrow:split-borrow-maple:+ops=36 \
   pushed-split:reduced:pushed-split:pushed-split-oak:+ops=24 \
   freed:reduced:freed:freed-pine:+ops=24 \
-  side-push:reduced:side-push:side-push-walnut:+ops=24 \
+  side-push:reduced:side-push:side-push-walnut:+ops=18 \
   clamp-round:reduced:clamp-round:clamp-round-rowan:+ops=1500 \
   clamp-dirty:reduced:clamp-dirty:clamp-dirty-sloe:+ops=3000 \
   pending:reduced:pending:pending-quince:+ops=4000 \
@@ -81,7 +81,7 @@ OLIST_TESTS := \
   narrow-split-borrow:narrow:split-borrow:narrow-split-borrow-beech:+ops=36 \
   narrow-pushed-split:narrow:pushed-split:narrow-pushed-split-cherry:+ops=24 \
   narrow-clamp-dirty:narrow:clamp-dirty:narrow-clamp-dirty-damson:+ops=1500 \
-  narrow-side-push:narrow:side-push:narrow-side-push-willow:+ops=60 \
+  narrow-side-push:narrow:side-push:narrow-side-push-willow:+ops=72 \
   behind:reduced:behind:behind-elder:+ops=10
 
 olist_word = $(word $(2),$(subst :, ,$(1)))

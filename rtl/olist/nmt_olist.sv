@@ -460,6 +460,7 @@ module nmt_olist
   op_t  edit_next;
   row_t edit_target_row;
   row_t edit_other_row;
+  row_t edit_spill_row;
 
   always_comb begin
     for (int unsigned stage = 0; stage < STAGES; stage++) begin
@@ -514,6 +515,7 @@ module nmt_olist
       .write_op        (pipe[ST_WRITE]),
       .edited_target   (edit_target_row),
       .edited_other    (edit_other_row),
+      .edited_spill    (edit_spill_row),
       .compare_row     (compare_row),
       .compare_push_row(compare_push_row),
       .edit_left       (edit_left),
@@ -555,7 +557,8 @@ module nmt_olist
       .alloc_stall(stall_alloc),
       .edit_out   (edit_next),
       .target_row (edit_target_row),
-      .other_row  (edit_other_row)
+      .other_row  (edit_other_row),
+      .spill_row  (edit_spill_row)
   );
 
   // --------------------------------------------------------------------------

@@ -26,9 +26,15 @@ module nmt_olist_desc_update
     input  logic                                               other_freed,
     input  key_t                                               other_min_rank,
     input  key_t                                               other_min_key,
-    // Sublist of a pushed entry, which takes the other sublist's summary
+    // Sublist of a pushed entry, which takes the other sublist's summary,
+    // and the next or new sublist that takes its tail
     input  logic                                               push_valid,
     input  logic [                          $clog2(SLOTS)-1:0] push_slot,
+    input  logic [                                        1:0] spill_kind,
+    input  logic [$clog2((POOL_SIZE > 1) ? POOL_SIZE : 2)-1:0] spill_ptr,
+    input  logic [                      $clog2(ENTRIES+1)-1:0] spill_count,
+    input  key_t                                               spill_min_rank,
+    input  key_t                                               spill_min_key,
     output logic [                                 DESC_W-1:0] desc_out
 );
 
@@ -61,8 +67,12 @@ module nmt_olist_desc_update
   end
 
   desc_t              patched;
+  desc_t              grown;
   desc_t              result;
   slot_t              fresh;
+  slot_t              spilled;
+  logic  [SLOT_W-1:0] spill_slot;
+  logic  [SLOT_W-1:0] gone_after;
   logic  [SLOT_W-1:0] other_slot;
   logic  [SLOT_W-1:0] gone;
   logic  [SLOT_W-1:0] place;
@@ -78,6 +88,14 @@ module nmt_olist_desc_update
   assign neighbour = (other_kind == OTHER_LEFT || other_kind == OTHER_RIGHT) && !other_freed;
   assign gone = target_freed ? slot : other_slot;
   assign place = list_empty ? '0 : slot + SLOT_W'(1);
+  assign spilled = '{
+          ptr: spill_ptr,
+          count: spill_count,
+          min_rank: spill_min_rank,
+          min_key: spill_min_key
+      };
+  assign spill_slot = push_slot + SLOT_W'(1);
+  assign gone_after = (spill_kind == OTHER_NEW && gone > push_slot) ? gone + SLOT_W'(1) : gone;
 
   // --------------------------------------------------------------------------
   // Summaries of the sublists that stay
@@ -99,20 +117,44 @@ module nmt_olist_desc_update
       patched.slot[push_slot].min_rank = other_min_rank;
       patched.slot[push_slot].min_key  = other_min_key;
     end
+    if (spill_kind == OTHER_RIGHT) begin
+      patched.slot[spill_slot].count    = spill_count;
+      patched.slot[spill_slot].min_rank = spill_min_rank;
+      patched.slot[spill_slot].min_key  = spill_min_key;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // New sublist after the pushed entry's sublist
+  // --------------------------------------------------------------------------
+  // It goes in before a freed sublist of the removal is taken out, so that
+  // the chain never holds more than SLOTS sublists.
+  always_comb begin
+    grown = patched;
+    if (spill_kind == OTHER_NEW) begin
+      for (int unsigned index = 0; index < SLOTS; index++) begin
+        if (SLOT_W'(index) == spill_slot) begin
+          grown.slot[index] = spilled;
+        end else if (SLOT_W'(index) > spill_slot) begin
+          grown.slot[index] = patched.slot[index-1];
+        end
+      end
+      grown.used = patched.used + USED_W'(1);
+    end
   end
 
   // --------------------------------------------------------------------------
   // Chain change and count
   // --------------------------------------------------------------------------
   always_comb begin
-    result = patched;
+    result = grown;
     if (target_freed || other_freed) begin
       for (int unsigned index = 0; index + 1 < SLOTS; index++) begin
-        if (SLOT_W'(index) >= gone) begin
-          result.slot[index] = patched.slot[index+1];
+        if (SLOT_W'(index) >= gone_after) begin
+          result.slot[index] = grown.slot[index+1];
         end
       end
-      result.used = patched.used - USED_W'(1);
+      result.used = grown.used - USED_W'(1);
     end else if (other_kind == OTHER_NEW) begin
       for (int unsigned index = 0; index < SLOTS; index++) begin
         if (SLOT_W'(index) == place) begin

@@ -31,7 +31,8 @@ module nmt_olist_edit_stage
     alloc_stall,
     edit_out,
     target_row,
-    other_row
+    other_row,
+    spill_row
 );
 
   // Ports are declared here because their types come from the shared record
@@ -51,6 +52,7 @@ module nmt_olist_edit_stage
   output op_t edit_out;
   output row_t target_row;
   output row_t other_row;
+  output row_t spill_row;
 
   // --------------------------------------------------------------------------
   // Edit control
@@ -76,8 +78,8 @@ module nmt_olist_edit_stage
   logic               entry_wins;
   logic               need_alloc;
   logic               side_push;
+  logic               side_alloc;
   row_t               edit_other_row;
-  row_t               push_row;
 
   always_comb begin
     logic winner_first;
@@ -87,9 +89,10 @@ module nmt_olist_edit_stage
     swap = edit_in.valid && edit_in.swap && !entry_wins;
     remove = edit_in.valid && edit_in.remove && !entry_wins && !edit_in.swap;
     insert = edit_in.valid && edit_in.insert;
-    need_alloc = insert &&
-        (edit_in.list_empty || (edit_in.count_target == FULL && !edit_in.split_right));
     side_push = remove && edit_in.side_push;
+    side_alloc = side_push && edit_in.count_push == FULL && !edit_in.push_split_right;
+    need_alloc = side_alloc || (insert &&
+        (edit_in.list_empty || (edit_in.count_target == FULL && !edit_in.split_right)));
   end
 
   nmt_olist_edit #(
@@ -139,20 +142,64 @@ module nmt_olist_edit_stage
   // --------------------------------------------------------------------------
   // Pushed entry in its own sublist
   // --------------------------------------------------------------------------
-  // The sublist of a PUSH_DEQ's pushed entry has room and arrives in the left
-  // row, so the entry is inserted there and the row is written as the other
-  // sublist of the operation.
-  always_comb begin
-    for (int unsigned slot = 0; slot < ENTRIES; slot++) begin
-      if (CNT_W'(slot) < edit_in.push_position) begin
-        push_row[slot] = row_left[slot];
-      end else if (CNT_W'(slot) == edit_in.push_position) begin
-        push_row[slot] = edit_in.entry;
-      end else begin
-        push_row[slot] = row_left[slot-1];
-      end
-    end
-  end
+  // The sublist of a PUSH_DEQ's pushed entry arrives in the left row and the
+  // sublist after it in the right row. The insert and any split are written
+  // as the other and the spill sublists of the operation.
+  row_t            push_row;
+  count_t          push_count;
+  logic      [1:0] spill_kind;
+  count_t          spill_count;
+  logic            spill_write;
+  logic            push_entry_spilled;
+  logic            push_shifted_valid;
+  entry_id_t       push_shifted;
+
+  // Outputs for a removal or a head report are not used on this side.
+  /* verilator lint_off PINCONNECTEMPTY */
+  nmt_olist_edit #(
+      .ENTRIES(ENTRIES),
+      .HEAD_N (HEAD_N)
+  ) u_push_edit (
+      .insert          (side_push),
+      .remove          (1'b0),
+      .swap            (1'b0),
+      .list_empty      (1'b0),
+      .entry           (edit_in.entry),
+      .index           (edit_in.push_position),
+      .insert_index    (edit_in.push_position),
+      .split_right     (edit_in.push_split_right),
+      .borrow_left     (1'b0),
+      .borrow_right    (1'b0),
+      .slot_first      (1'b0),
+      .slot_second     (1'b0),
+      .first_count     ('0),
+      .left_read       (1'b0),
+      .right_read      (1'b0),
+      .row_left        (row_left),
+      .row_target      (row_left),
+      .row_right       (row_right),
+      .count_left      ('0),
+      .count_target    (edit_in.count_push),
+      .count_right     (edit_in.count_push_right),
+      .removed         (),
+      .target_row      (push_row),
+      .target_count    (push_count),
+      .target_write    (),
+      .target_freed    (),
+      .other_kind      (spill_kind),
+      .other_row       (spill_row),
+      .other_count     (spill_count),
+      .other_write     (spill_write),
+      .other_freed     (),
+      .entry_moved     (),
+      .entry_to_other  (push_entry_spilled),
+      .shifted_valid   (push_shifted_valid),
+      .shifted         (push_shifted),
+      .shifted_to_other(),
+      .head_changed    (),
+      .head_entry      ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   assign other_row = side_push ? push_row : edit_other_row;
 
@@ -162,7 +209,12 @@ module nmt_olist_edit_stage
   // New rows go away from the banks of their neighbours.
   always_comb begin
     alloc_avoid = '0;
-    if (!edit_in.list_empty) begin
+    if (side_alloc) begin
+      alloc_avoid[edit_in.ptr_push[BANK_W-1:0]] = 1'b1;
+      if (edit_in.mark_push_right) begin
+        alloc_avoid[edit_in.ptr_push_right[BANK_W-1:0]] = 1'b1;
+      end
+    end else if (!edit_in.list_empty) begin
       alloc_avoid[edit_in.ptr_target[BANK_W-1:0]] = 1'b1;
       if (edit_in.has_right) begin
         alloc_avoid[edit_in.ptr_right[BANK_W-1:0]] = 1'b1;
@@ -209,16 +261,29 @@ module nmt_olist_edit_stage
     endcase
     op.loc_entry_valid = LOC_EN && entry_moved;
     op.loc_entry_ptr   = entry_to_other ? op.other_ptr : op.ptr_target;
-    if (side_push) begin
-      op.other_ptr       = op.ptr_push;
-      op.other_count     = op.count_push + CNT_W'(1);
-      op.other_write     = 1'b1;
-      op.loc_entry_valid = LOC_EN;
-      op.loc_entry_ptr   = op.ptr_push;
-    end
     op.loc_shift_valid = LOC_EN && shifted_valid;
     op.loc_shift_id    = shifted_id;
     op.loc_shift_ptr   = shifted_to_other ? op.other_ptr : op.ptr_target;
+    op.spill_kind      = '0;
+    op.spill_ptr       = (spill_kind == OTHER_RIGHT) ? op.ptr_push_right : alloc_ptr;
+    op.spill_count     = spill_count;
+    op.spill_write     = 1'b0;
+    op.spill           = spill_row[0];
+
+    // The removal moves no entry, so the pushed entry and a spilled tail
+    // take both location writes.
+    if (side_push) begin
+      op.other_ptr       = op.ptr_push;
+      op.other_count     = push_count;
+      op.other_write     = 1'b1;
+      op.spill_kind      = spill_kind;
+      op.spill_write     = spill_write;
+      op.loc_entry_valid = LOC_EN;
+      op.loc_entry_ptr   = push_entry_spilled ? op.spill_ptr : op.ptr_push;
+      op.loc_shift_valid = LOC_EN && push_shifted_valid;
+      op.loc_shift_id    = push_shifted;
+      op.loc_shift_ptr   = op.spill_ptr;
+    end
     // A second pass that inserts beyond the first entries keeps the head
     // found by the first pass.
     if (op.kind != KIND_INSERT || head_changed) begin

@@ -145,6 +145,16 @@ module nmt_olist_finish
     end
   end
 
+  // A spilled tail goes to the front of the next sublist, which no other
+  // operation has changed since this one's plan, or alone into a new one.
+  key_t spill_min_key;
+  key_t next_min_key;
+
+  assign next_min_key = finish_desc.slot[push_slot+SLOT_W'(1)].min_key;
+  assign spill_min_key = (finish.spill_kind == OTHER_RIGHT && key_lt(
+      next_min_key, finish.spill.key
+  )) ? next_min_key : finish.spill.key;
+
   nmt_olist_desc_update #(
       .POOL_SIZE(POOL_SIZE),
       .ENTRIES  (ENTRIES),
@@ -168,6 +178,11 @@ module nmt_olist_finish
       .other_min_key  (other_min_key),
       .push_valid     (finish.side_push),
       .push_slot      (push_slot),
+      .spill_kind     (finish.spill_kind),
+      .spill_ptr      (finish.spill_ptr),
+      .spill_count    (finish.spill_count),
+      .spill_min_rank (finish.spill.rank),
+      .spill_min_key  (spill_min_key),
       .desc_out       (desc_new)
   );
 

@@ -27,6 +27,7 @@ module nmt_olist_row_path
     write_op,
     edited_target,
     edited_other,
+    edited_spill,
     compare_row,
     compare_push_row,
     edit_left,
@@ -56,6 +57,7 @@ module nmt_olist_row_path
   /* verilator lint_on UNUSEDSIGNAL */
   input row_t edited_target;
   input row_t edited_other;
+  input row_t edited_spill;
   output row_t compare_row;
   output row_t compare_push_row;
   output row_t edit_left;
@@ -68,14 +70,15 @@ module nmt_olist_row_path
   output logic [ROW_ADDR_W-1:0] bank_wr_addr[BANKS];
   output row_t bank_wr_data[BANKS];
 
-  // An operation needs at most one neighbour row unless the head report
-  // spans the left sublist, so lists with one head entry read two rows. The
-  // sublist of a pushed entry edited in the same pass takes the left row,
-  // which such an operation does not otherwise read.
-  localparam int unsigned ROW_READS = (HEAD_N > 1) ? 3 : 2;
+  // Rows are read for the target and both neighbours. A PUSH_DEQ whose
+  // pushed entry goes into another sublist in the same pass reads no
+  // neighbour of its removal, so that sublist takes the left row and the
+  // sublist after it, which takes a spilled tail, the right row.
+  localparam int unsigned ROW_READS = 3;
+  localparam int unsigned ROW_WRITES = 3;
   localparam int unsigned ROW_LEFT = 0;
   localparam int unsigned ROW_TARGET = 1;
-  localparam int unsigned ROW_RIGHT = (ROW_READS == 3) ? 2 : ROW_LEFT;
+  localparam int unsigned ROW_RIGHT = 2;
 
   // --------------------------------------------------------------------------
   // Sublist rows
@@ -104,54 +107,53 @@ module nmt_olist_row_path
   // --------------------------------------------------------------------------
   // Row scheduling
   // --------------------------------------------------------------------------
-  ptr_t                 read_ptr   [ROW_READS];
-  ptr_t                 land_ptr   [ROW_READS];
-  logic [ROW_READS-1:0] read_need;
-  row_t                 land_rows  [ROW_READS];
-  row_t                 enc_rows_q [ROW_READS];
-  row_t                 edit_rows_q[ROW_READS];
-  row_t                 write_row_q[        2];
-  ptr_t                 write_ptr  [        2];
-  logic [          1:0] write_need;
+  ptr_t                  read_ptr   [ ROW_READS];
+  ptr_t                  land_ptr   [ ROW_READS];
+  logic [ ROW_READS-1:0] read_need;
+  row_t                  land_rows  [ ROW_READS];
+  row_t                  enc_rows_q [ ROW_READS];
+  row_t                  edit_rows_q[ ROW_READS];
+  row_t                  write_row_q[ROW_WRITES];
+  ptr_t                  write_ptr  [ROW_WRITES];
+  logic [ROW_WRITES-1:0] write_need;
 
   always_comb begin
     read_ptr[ROW_TARGET]  = read_op.ptr_target;
     land_ptr[ROW_TARGET]  = land_op.ptr_target;
     read_need[ROW_TARGET] = read_op.valid && read_op.read_target;
-    if (ROW_READS == 3) begin
-      read_ptr[ROW_LEFT]   = read_op.ptr_left;
-      read_ptr[ROW_RIGHT]  = read_op.ptr_right;
-      land_ptr[ROW_LEFT]   = land_op.ptr_left;
-      land_ptr[ROW_RIGHT]  = land_op.ptr_right;
-      read_need[ROW_LEFT]  = read_op.valid && read_op.read_left;
-      read_need[ROW_RIGHT] = read_op.valid && read_op.read_right;
-    end else begin
-      // One neighbour row serves as the left or the right one.
-      read_ptr[ROW_LEFT]  = read_op.read_left ? read_op.ptr_left : read_op.ptr_right;
-      land_ptr[ROW_LEFT]  = land_op.read_left ? land_op.ptr_left : land_op.ptr_right;
-      read_need[ROW_LEFT] = read_op.valid && (read_op.read_left || read_op.read_right);
-    end
+    read_ptr[ROW_LEFT]    = read_op.ptr_left;
+    read_ptr[ROW_RIGHT]   = read_op.ptr_right;
+    land_ptr[ROW_LEFT]    = land_op.ptr_left;
+    land_ptr[ROW_RIGHT]   = land_op.ptr_right;
+    read_need[ROW_LEFT]   = read_op.valid && read_op.read_left;
+    read_need[ROW_RIGHT]  = read_op.valid && read_op.read_right;
 
-    // Pushed entry's sublist
+    // Pushed entry's sublist and the one after it
     if (read_op.side_push) begin
-      read_ptr[ROW_LEFT]  = read_op.ptr_push;
-      read_need[ROW_LEFT] = read_op.valid;
+      read_ptr[ROW_LEFT]   = read_op.ptr_push;
+      read_ptr[ROW_RIGHT]  = read_op.ptr_push_right;
+      read_need[ROW_LEFT]  = read_op.valid;
+      read_need[ROW_RIGHT] = read_op.valid && read_op.push_split_right;
     end
     if (land_op.side_push) begin
-      land_ptr[ROW_LEFT] = land_op.ptr_push;
+      land_ptr[ROW_LEFT]  = land_op.ptr_push;
+      land_ptr[ROW_RIGHT] = land_op.ptr_push_right;
     end
   end
 
   assign write_ptr[0] = write_op.ptr_target;
   assign write_ptr[1] = write_op.other_ptr;
-  assign write_need   = {write_op.other_write, write_op.target_write} & {2{write_op.valid}};
+  assign write_ptr[2] = write_op.spill_ptr;
+  assign write_need = {write_op.spill_write, write_op.other_write, write_op.target_write} &
+      {ROW_WRITES{write_op.valid}};
 
   nmt_olist_rows #(
       .ENTRIES   (ENTRIES),
       .BANKS     (BANKS),
       .PTR_W     (PTR_W),
       .ROW_ADDR_W(ROW_ADDR_W),
-      .READS     (ROW_READS)
+      .READS     (ROW_READS),
+      .WRITES    (ROW_WRITES)
   ) u_rows (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -185,6 +187,7 @@ module nmt_olist_row_path
       end
       write_row_q[0] <= edited_target;
       write_row_q[1] <= edited_other;
+      write_row_q[2] <= edited_spill;
     end
   end
 
@@ -193,6 +196,7 @@ module nmt_olist_row_path
   assign edit_left        = edit_rows_q[ROW_LEFT];
   assign edit_target      = edit_rows_q[ROW_TARGET];
   assign edit_right       = edit_rows_q[ROW_RIGHT];
-  assign write_rows       = write_row_q;
+  assign write_rows[0]    = write_row_q[0];
+  assign write_rows[1]    = write_row_q[1];
 
 endmodule

@@ -8,7 +8,8 @@ module nmt_olist_rows
     parameter int unsigned BANKS      = 4,
     parameter int unsigned PTR_W      = 8,
     parameter int unsigned ROW_ADDR_W = 6,
-    parameter int unsigned READS      = 3
+    parameter int unsigned READS      = 3,
+    parameter int unsigned WRITES     = 3
 ) (
     input logic clk,
     input logic rst_n,
@@ -23,9 +24,9 @@ module nmt_olist_rows
     output logic                       read_stall,
 
     // Writes of the operation in the write stage
-    input  logic         [        1:0] write_need,
-    input  logic         [  PTR_W-1:0] write_ptr  [2],
-    input  olist_entry_t [ENTRIES-1:0] write_rows [2],
+    input  logic         [ WRITES-1:0] write_need,
+    input  logic         [  PTR_W-1:0] write_ptr  [WRITES],
+    input  olist_entry_t [ENTRIES-1:0] write_rows [WRITES],
     output logic                       write_stall,
 
     // Bank ports
@@ -121,8 +122,8 @@ module nmt_olist_rows
   // --------------------------------------------------------------------------
   // Writes
   // --------------------------------------------------------------------------
-  logic [1:0] write_done_q;
-  logic [1:0] write_pick;
+  logic [WRITES-1:0] write_done_q;
+  logic [WRITES-1:0] write_pick;
 
   always_comb begin
     write_pick = '0;
@@ -131,7 +132,7 @@ module nmt_olist_rows
       bank_wr_addr[bank] = '0;
       bank_wr_data[bank] = write_rows[0];
     end
-    for (int unsigned row = 0; row < 2; row++) begin
+    for (int unsigned row = 0; row < WRITES; row++) begin
       if (write_need[row] && !write_done_q[row] && !bank_wr_en[bank_of(write_ptr[row])]) begin
         write_pick[row]                       = 1'b1;
         bank_wr_en[bank_of(write_ptr[row])]   = 1'b1;

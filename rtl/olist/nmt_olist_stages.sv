@@ -300,14 +300,19 @@ module nmt_olist_stages
       if (op.kind != KIND_INSERT) begin
         op.mark_push = op.kind == KIND_PUSH_DEQ && op.status == OLS_OK && op.has_winner && !op.swap;
         op.count_push = desc.slot[op.push_slot].count;
+        op.count_push_right = desc.slot[op.push_slot+SLOT_W'(1)].count;
 
-        // The pushed entry goes in with the removal when its sublist has
-        // room, the removal needs no neighbour row, and neither edit can
-        // reach the first entries through the other sublist.
-        op.side_push = op.mark_push && op.count_push != FULL &&
-            !op.borrow_left && !op.borrow_right && !op.read_left && !op.read_right &&
-            op.push_slot != '0 &&
-            !(op.push_slot == SLOT_W'(1) && desc.slot[0].count <= CNT_W'(HEAD_N + 1));
+        // The pushed entry goes in with the removal when the removal needs
+        // no neighbour row and neither edit can reach the first entries
+        // through the other sublist. A full sublist of the push spills its
+        // tail into a partly full next sublist or a new one, which must not
+        // become the left neighbour of the removal.
+        op.side_push = op.mark_push && !op.borrow_left && !op.borrow_right &&
+            !op.read_left && !op.read_right && op.push_slot != '0 &&
+            !(op.push_slot == SLOT_W'(1) && desc.slot[0].count <= CNT_W'(HEAD_N + 1)) &&
+            !(op.count_push == FULL && op.push_slot + SLOT_W'(1) == op.slot);
+        op.push_split_right = op.count_push == FULL &&
+            USED_W'(op.push_slot) + USED_W'(1) < desc.used && op.count_push_right != FULL;
 
         op.mark_push_right = op.mark_push && USED_W'(op.push_slot) + USED_W'(1) < desc.used &&
             desc.slot[op.push_slot].count == FULL;

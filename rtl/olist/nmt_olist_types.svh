@@ -114,9 +114,16 @@ typedef struct packed {
   ptr_t                      ptr_push_right;
   // Pushed entry of a PUSH_DEQ edited in the same pass
   logic                      side_push;
+  logic                      push_split_right;
   count_t                    count_push;
+  count_t                    count_push_right;
   logic [ENTRIES-1:0]        push_rank_gt;
   logic [CNT_W-1:0]          push_position;
+  logic [1:0]                spill_kind;
+  ptr_t                      spill_ptr;
+  count_t                    spill_count;
+  logic                      spill_write;
+  olist_entry_t              spill;
   // Request summary compares
   logic [SLOTS-1:0]          rank_le;
   logic [SLOTS-1:0]          eligible;
