@@ -525,8 +525,9 @@ No free sublist for a split or a new sublist    P             perf_bank_stall
 
 The RTL implements the ports and the behaviour of sections 3 and 4 with a
 first step of the pipeline of section 6: held descriptors updated in place,
-dirty sublists, a single compare lane and the lower bound on the minimum key
-of dirty sublists. Its stages differ from those of
+dirty sublists, a single compare lane, the lower bound on the minimum key
+of dirty sublists and, in most cases, PUSH_DEQ in one pass. Its stages
+differ from those of
 section 6.1. The summary compare (cycle 2) and the plan (cycle 8) are six
 cycles apart, because the clamp still takes a pipelined minimum tree over
 the descriptor, and a response leaves in cycle 19. An idle engine accepts a
@@ -543,7 +544,8 @@ operation leaves, and a request that issues in that cycle keeps it.
 An operation past its plan stage marks dirty the sublists it may change:
 its target, a borrow source and a spill target. A PUSH_DEQ whose pushed
 entry lands in another sublist than the winner also marks that sublist, and
-its right neighbour when the sublist is full, until its second pass ends.
+its right neighbour when the sublist is full, until the operation ends, or
+until its second pass ends when it takes one.
 Marks are compared by pointer with the slots of the descriptor that the
 operation saw in its summary stage. Marks seen in the summary stage are kept
 with the operation, because their operations may finish before its plan
@@ -579,6 +581,26 @@ pushes of the operations that were past their plan stage in the summary
 stage are kept with the operation as two bits, one for a push under the
 request key and one for any push, because the clamp only moves the key
 later.
+
+A PUSH_DEQ whose pushed entry belongs in another sublist than the winner
+edits both sublists in one pass, unless one of the following holds:
+
+* the removal borrows from a neighbour or reads one for the head report;
+* the pushed entry goes into the first sublist, or into the second one
+  while the first holds at most ``HEAD_N`` + 1 entries;
+* the pushed entry's sublist is full and lies just before the winner's.
+
+The pushed entry's sublist is read into the left row and the sublist after
+it into the right row, which the removal does not use in this case. The row
+compare stage compares the entry's rank with the left row, and a second
+copy of the edit logic inserts the entry there. A full sublist moves its
+tail to the front of the next sublist when that one is partly full, and
+otherwise into a new sublist. The write stage writes up to three rows, and
+the last stage places the summaries of the pushed entry's sublist and of
+the sublist that took the tail by pointer. The minimum key of the latter
+is the earlier of its held minimum and the tail's key, because no other
+operation can have changed it since this one's plan. A PUSH_DEQ in any of
+the cases listed inserts its entry by a second pass.
 
 A waiting operation cannot keep its summary vectors over the six cycles to
 its plan stage, so it does not hold there. It and the younger operations on
@@ -624,7 +646,9 @@ the operation ahead, write buffer  write buffer and no edited-row forwarding.
 Fix-up operations (6.3)            Not built, and not needed with one lane.
 Moved ids for EXTRACT (6.4)        Not built. EXTRACT waits for the older
                                    operations on its parent.
-PUSH_DEQ in one pass (6.4)         Not built. The second pass remains
+PUSH_DEQ in one pass (6.4)         Partly built, with the split of the
+                                   pushed entry's sublist. The cases listed
+                                   in 7.1 take a second pass
                                    (``perf_replay``).
 Freed sublist hold (6.5)           Not built. A sublist is freed at its
                                    write, which is safe because a dirty
@@ -641,9 +665,11 @@ same pass (6.6)                    sublists by stale minimums and pushed
 Sorted key arrays (5)              Not built. The minimum key of an edited
                                    row comes from a six-stage tree after the
                                    write, and rows are 4,096 bits.
-Rows registered only where they    Partly built. Rows are kept in two
-land, are edited and wait (6.1)    pipeline copies and in hold registers,
-                                   and one stall signal holds every stage.
+Rows registered only where they    Partly built. Three rows per operation
+land, are edited and wait (6.1)    are kept in two pipeline copies and in
+                                   hold registers in every build, three
+                                   edited rows wait for the write, and one
+                                   stall signal holds every stage.
 Ready without a parent lookup      Built, with the bucket counts above.
 (6.2)
 Pushed-id bits for EXTRACT (5)     Built.
@@ -653,29 +679,41 @@ Parameters ``LANES`` and ``KEPT``  Not present.
 7.3 Measured rate
 -----------------
 
-make rate-olist gives the figures in the following table for the engine
-that serializes each parent, for the engine with held descriptors and one
-clean lane, and for the present RTL, which adds the stale-minimum bound and
-the hold of operations sent back to issue. The counters are totals over the
-8,000 operations of each stream.
+make rate-olist gives the operation rates in the following table for the
+engine that serializes each parent, for the engine with held descriptors
+and one clean lane, for that engine with the stale-minimum bound and the
+hold of operations sent back to issue, and for the present RTL, which adds
+PUSH_DEQ in one pass.
 
-=================== ====== ========== =========== ======= ================= ===========
-Stream              Target Serialized One lane    Present perf_hazard_stall perf_replay
-                                                          (one lane,
-                                                          present)
-=================== ====== ========== =========== ======= ================= ===========
-One parent, mixed   0.5    0.031      0.031       0.032   247,471; 247,497  4,125
-One parent, clamp   0.5    0.048      0.048       0.050   159,934; 159,958  0
-64 parents          1.0    0.383      0.614       0.631   6,654; 6,241      0
-=================== ====== ========== =========== ======= ================= ===========
+=================== ====== ========== ======== =========== =======
+Stream              Target Serialized One lane Stale bound Present
+=================== ====== ========== ======== =========== =======
+One parent, mixed   0.5    0.031      0.031    0.032       0.048
+One parent, clamp   0.5    0.048      0.048    0.050       0.050
+64 parents          1.0    0.383      0.614    0.631       0.631
+=================== ====== ========== ======== =========== =======
 
-The one-parent streams still gain little. In the mixed stream half of the
-decisions are PUSH_DEQs whose pushed entry lands in another sublist than the
-winner, so a second pass follows (``perf_replay``), and the next decision on
-the parent waits for the sublists that the second pass marks. In the
-clamp-heavy stream half of the pushes carry a new smallest key, and a
-clamped decision that follows such a push, or a removal from the sublist
-holding the smallest key, still waits. In both, each operation waits until the one before it
-has updated the held entry in its last stage, about 20 cycles per
-operation. They need the forwarded rows, PUSH_DEQ in one pass and the kept
-minimums of section 6.
+The stall counters of the same runs are given in the following table as
+totals over the 8,000 operations of each stream, for the stale-bound
+engine and the present RTL.
+
+=================== ================= =============== ===========
+Stream              perf_hazard_stall perf_bank_stall perf_replay
+=================== ================= =============== ===========
+One parent, mixed   247,497; 166,523  2,109; 3,779    4,125; 188
+One parent, clamp   159,958; 159,958  0; 0            0; 0
+64 parents          6,241; 6,241      0; 0            0; 0
+=================== ================= =============== ===========
+
+In the mixed stream half of the decisions are PUSH_DEQs whose pushed entry
+lands in another sublist than the winner. Nearly all of them now finish in
+one pass, and the 188 second passes left are the cases listed in 7.1. The
+bank stalls grew because such a PUSH_DEQ reads and writes up to three rows.
+The stream still gains little, because successive decisions take or push
+entries in the sublists at the boundaries of the same rank groups, so each
+operation waits until the one before it has updated the held entry in its
+last stage, about 20 cycles per operation. The clamp-heavy stream has no
+second passes to remove. In it half of the pushes carry a new smallest key,
+and a clamped decision that follows such a push, or a removal from the
+sublist holding the smallest key, waits in the same way. Both streams need
+the forwarded rows and the kept minimums of section 6 to gain further.
