@@ -527,9 +527,8 @@ The RTL implements the ports and the behaviour of sections 3 and 4 with a
 first step of the pipeline of section 6: held descriptors updated in place,
 dirty sublists, a single compare lane, the lower bound on the minimum key
 of dirty sublists and, in most cases, PUSH_DEQ in one pass. Its stages
-differ from those of
-section 6.1. The summary compare (cycle 2) and the plan (cycle 8) are six
-cycles apart, because the clamp still takes a pipelined minimum tree over
+differ from those of section 6.1. The summary compare (cycle 2) and the
+plan (cycle 8) are six cycles apart, because the clamp still takes a pipelined minimum tree over
 the descriptor, and a response leaves in cycle 19. An idle engine accepts a
 request in the cycle it is offered and answers 21 cycles later.
 
@@ -545,11 +544,10 @@ An operation past its plan stage marks dirty the sublists it may change:
 its target, a borrow source and a spill target. A PUSH_DEQ whose pushed
 entry lands in another sublist than the winner also marks that sublist, and
 its right neighbour when the sublist is full, until the operation ends, or
-until its second pass ends when it takes one.
-Marks are compared by pointer with the slots of the descriptor that the
-operation saw in its summary stage. Marks seen in the summary stage are kept
-with the operation, because their operations may finish before its plan
-stage.
+until its second pass ends when it takes one. Marks are compared by
+pointer with the slots of the descriptor that the operation saw in its
+summary stage. Marks seen in the summary stage are kept with the operation,
+because their operations may finish before its plan stage.
 
 In its plan stage an operation checks that its single lane is clean. It
 waits when any of the following holds:
