@@ -128,17 +128,32 @@ module nmt_olist_finish
   // Descriptor update
   // --------------------------------------------------------------------------
   slot_index_t finish_slot;
+  slot_index_t push_slot;
 
   // Earlier operations on the parent may have moved the slots, so the
   // change is placed by the pointer of its sublist.
   always_comb begin
     finish_slot = '0;
+    push_slot   = '0;
     for (int slot = SLOTS - 1; slot >= 0; slot--) begin
       if (USED_W'(slot) < finish_desc.used && finish_desc.slot[slot].ptr == finish.ptr_target) begin
         finish_slot = SLOT_W'(slot);
       end
+      if (USED_W'(slot) < finish_desc.used && finish_desc.slot[slot].ptr == finish.ptr_push) begin
+        push_slot = SLOT_W'(slot);
+      end
     end
   end
+
+  // A spilled tail goes to the front of the next sublist, which no other
+  // operation has changed since this one's plan, or alone into a new one.
+  key_t spill_min_key;
+  key_t next_min_key;
+
+  assign next_min_key = finish_desc.slot[push_slot+SLOT_W'(1)].min_key;
+  assign spill_min_key = (finish.spill_kind == OTHER_RIGHT && key_lt(
+      next_min_key, finish.spill.key
+  )) ? next_min_key : finish.spill.key;
 
   nmt_olist_desc_update #(
       .POOL_SIZE(POOL_SIZE),
@@ -161,6 +176,13 @@ module nmt_olist_finish
       .other_freed    (finish.other_freed),
       .other_min_rank (finish.other_min_rank),
       .other_min_key  (other_min_key),
+      .push_valid     (finish.side_push),
+      .push_slot      (push_slot),
+      .spill_kind     (finish.spill_kind),
+      .spill_ptr      (finish.spill_ptr),
+      .spill_count    (finish.spill_count),
+      .spill_min_rank (finish.spill.rank),
+      .spill_min_key  (spill_min_key),
       .desc_out       (desc_new)
   );
 
