@@ -18,7 +18,8 @@ tests of the revised plan were written, and R29 to R32 by a verifier who
 worked cases through the cycle-by-cycle pipeline of the Normanton-TM
 Ordered-List Engine specification, section 6, before it was built. R33 was
 found by the engine's unit tests while the first step of that pipeline was
-built, and R34 while the top-level shaping tests were written. Every fix is now
+built, R34 while the top-level shaping tests were written, and R35 and R36
+while PUSH_DEQ in one pass was built, by its designer. Every fix is now
 part of the Normanton-TM Block Specification or the Normanton-TM
 Ordered-List Engine specification.
 
@@ -418,3 +419,20 @@ that test.
      - test-top-pace-random compares every grant with the model and fails
        on the release bound only (known issues). A hand-worked case of
        test-model-ref covers the rule.
+   * - R35
+     - A PUSH_DEQ in one pass pushes into a full sublist X whose right
+       neighbour W holds the winner. The spill of X's tail would go into W
+       while W's removal is being edited, or into a new sublist that becomes
+       the partly full left neighbour of a partly full W.
+     - Critical
+     - Such a PUSH_DEQ takes a second pass (engine specification, section
+       7.1).
+     - test-olist-side-push and test-olist-narrow-side-push pass.
+   * - R36
+     - A PUSH_DEQ in one pass empties the winner's sublist while its push
+       makes a new sublist before it. Removing the freed slot by its old
+       number would drop the sublist after the push target.
+     - Critical
+     - The new sublist is inserted first, and the freed slot number is
+       raised when it lies after the push target.
+     - test-olist-side-push passes.

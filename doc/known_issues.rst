@@ -162,26 +162,28 @@ runs in make test and is reported there without failing the run.
        in service, and a rate set while the flow is in service is used for
        the advance of the frame already granted, one grant early.
    * - List engine rate
-     - Missed. make rate-olist measures 0.032 operations per cycle for the
+     - Missed. make rate-olist measures 0.048 operations per cycle for the
        mixed-weight stream and 0.050 for the clamp-heavy stream on one parent
-       against 0.5, and 0.631 over 64 parents against 1.0 (0.031, 0.048 and
-       0.614 before the stale-minimum bound, 0.383 over 64 parents before the
-       held descriptors). Built from the pipeline of the Normanton-TM
-       Ordered-List Engine specification, section 6: held descriptor rows
-       updated in place by pointer, dirty sublists, one compare lane, and the
-       lower bound on the minimum key of dirty sublists, so that a clamped
-       decision waits only when the sublist of the smallest stale minimum is
-       dirty or an older operation pushes under its key. An operation that
-       would read a dirty sublist is sent back to issue with its younger
-       operations on the same parent and re-issues when the youngest older
-       operation on its parent reaches the last stage; each cycle of that
-       wait is counted (perf_hazard_stall). In the mixed stream about half of
-       the operations still take a second pass. Forwarded rows, the
-       pre-edit row of the operation ahead, more lanes, the moved-id table,
-       the freed-sublist hold, fix-ups, kept minimums with the clamp in the
-       same pass and sorted key arrays are not built (section 7 of the engine
-       specification lists each). The one-parent streams need the forwarded
-       rows and kept minimums to gain.
+       against 0.5, and 0.631 over 64 parents against 1.0 (0.032, 0.050 and
+       0.631 before PUSH_DEQ in one pass, 0.031, 0.048 and 0.614 before the
+       stale-minimum bound, 0.383 over 64 parents before the held
+       descriptors). Built from the pipeline of the Normanton-TM Ordered-List
+       Engine specification, section 6: held descriptor rows updated in place
+       by pointer, dirty sublists, one compare lane, the lower bound on the
+       minimum key of dirty sublists, and PUSH_DEQ in one pass, also when the
+       pushed entry's sublist splits (188 second passes left in the mixed
+       stream, from 4,125, in the cases listed in section 7.1 of the engine
+       specification). An operation that would read a dirty sublist is sent
+       back to issue with its younger operations on the same parent and
+       re-issues when the youngest older operation on its parent reaches the
+       last stage. Each cycle of that wait is counted (perf_hazard_stall,
+       166,523 in the mixed stream), and each same-parent operation still
+       waits about 20 cycles. Forwarded rows, the pre-edit row of the
+       operation ahead, more lanes, the moved-id table, the freed-sublist
+       hold, fix-ups, kept minimums with the clamp in the same pass and sorted
+       key arrays are not built (section 7 of the engine specification lists
+       each). The one-parent streams need the forwarded rows and kept
+       minimums to gain.
    * - List engine file size and timing
      - nmt_olist is split into eight modules, the largest (nmt_olist.sv)
        with about 560 lines of logic. The sublist lookup of the last stage is
@@ -194,7 +196,10 @@ runs in make test and is reported there without failing the run.
        against 250,000 cells. The first attempt gave 656,890 cells with worst
        slack +62.8 ps, and the engine before this work 770,304 cells. The
        pushed-id bits that let EXTRACT answer ABSENT for an id never pushed
-       are one flop per id, 65,536 in the full flow list.
+       are one flop per id, 65,536 in the full flow list. PUSH_DEQ in one
+       pass added a third row read and write and a second edit block to
+       every build (about 20,000 row flops for HEAD_N = 1), and
+       synth-unit-olist has not been run since.
    * - List engine latency and the root
      - The engine specification allows a response up to 256 cycles after
        its request, but the root takes a decision's length N_VIS - 2 cycles
@@ -243,7 +248,8 @@ runs in make test and is reported there without failing the run.
      - make formal proves the list engine's results, loss, order and
        progress at depths 32 and 35 (bounded) and the pool's conservation
        (unbounded), and takes about 19 minutes of CPU time, so it runs
-       outside CI. Its SVA run on a random stream (formal-sim) is in make
+       outside CI. It was last run, and passed, on the engine with PUSH_DEQ
+       in one pass. Its SVA run on a random stream (formal-sim) is in make
        test. The bounded depths check most same-parent request pairs only
        up to the first response, and reach no full parent, split or merge
        (Normanton-TM Test Plan, section 11.3). formal-sim-push-early shows
