@@ -138,6 +138,12 @@ test-olist-clamp-dirty     Decisions below every key on one and on four
 test-olist-pending         Decisions carrying the pending set: a pending entry
                            eligible, a pending key below the list, the clamp
                            over both, then random traffic and a clamp stream
+test-olist-side-push       PUSH_DEQs whose pushed entry lands in another sublist
+                           than the winner (room, a split into the next or a
+                           new sublist, a freed winner sublist beside a new
+                           one, a push before the winner's full neighbour),
+                           each followed one slot later by a decision that
+                           must take the pushed entry; also at ``ENTRIES`` = 4
 test-olist-small-one       Random traffic at ``ENTRIES`` = ``SLOTS`` = 4 on one
                            parent
 test-olist-small-many      The same on four parents
