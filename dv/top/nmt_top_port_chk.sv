@@ -3,38 +3,41 @@
 // ============================================================================
 module nmt_top_port_chk
   import nmt_pkg::*;
+  import nmt_tb_pkg::*;
 (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic                   s_axil_awvalid,
-    input logic                   s_axil_awready,
-    input logic                   s_axil_wvalid,
-    input logic                   s_axil_wready,
-    input logic                   s_axil_bvalid,
-    input logic                   s_axil_bready,
-    input logic [            1:0] s_axil_bresp,
-    input logic                   s_axil_arvalid,
-    input logic                   s_axil_arready,
-    input logic                   s_axil_rvalid,
-    input logic                   s_axil_rready,
-    input logic [ AXI_DATA_W-1:0] s_axil_rdata,
-    input logic [            1:0] s_axil_rresp,
-    input logic                   evt_valid,
-    input logic                   evt_ready,
-    input logic [  FLOW_ID_W-1:0] evt_flow,
-    input logic [      LEN_W-1:0] evt_len,
-    input logic [EVT_FLAGS_W-1:0] evt_flags,
-    input logic                   gnt_valid,
-    input logic                   gnt_ready,
-    input logic [  FLOW_ID_W-1:0] gnt_flow,
-    input logic [ CLASS_ID_W-1:0] gnt_class,
-    input logic [      LEN_W-1:0] gnt_len,
-    input logic [  TIME_NS_W-1:0] gnt_time,
-    input logic                   cpl_valid,
-    input logic                   cpl_ready,
-    input logic [ CLASS_ID_W-1:0] cpl_class,
-    input logic [CPL_BYTES_W-1:0] cpl_bytes,
-    input logic                   irq
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    s_axil_awvalid,
+    input logic                    s_axil_awready,
+    input logic [  AXI_ADDR_W-1:0] s_axil_awaddr,
+    input logic                    s_axil_wvalid,
+    input logic                    s_axil_wready,
+    input logic [AXI_DATA_W/8-1:0] s_axil_wstrb,
+    input logic                    s_axil_bvalid,
+    input logic                    s_axil_bready,
+    input logic [             1:0] s_axil_bresp,
+    input logic                    s_axil_arvalid,
+    input logic                    s_axil_arready,
+    input logic                    s_axil_rvalid,
+    input logic                    s_axil_rready,
+    input logic [  AXI_DATA_W-1:0] s_axil_rdata,
+    input logic [             1:0] s_axil_rresp,
+    input logic                    evt_valid,
+    input logic                    evt_ready,
+    input logic [   FLOW_ID_W-1:0] evt_flow,
+    input logic [       LEN_W-1:0] evt_len,
+    input logic [ EVT_FLAGS_W-1:0] evt_flags,
+    input logic                    gnt_valid,
+    input logic                    gnt_ready,
+    input logic [   FLOW_ID_W-1:0] gnt_flow,
+    input logic [  CLASS_ID_W-1:0] gnt_class,
+    input logic [       LEN_W-1:0] gnt_len,
+    input logic [   TIME_NS_W-1:0] gnt_time,
+    input logic                    cpl_valid,
+    input logic                    cpl_ready,
+    input logic [  CLASS_ID_W-1:0] cpl_class,
+    input logic [ CPL_BYTES_W-1:0] cpl_bytes,
+    input logic                    irq
 );
 
   localparam int unsigned COUNT_W = 4;
@@ -189,5 +192,74 @@ module nmt_top_port_chk
   a_quiet_irq :
   assert property (@(posedge clk) quiet |-> !irq)
   else $error("irq high in reset or cycle 0");
+
+  // --------------------------------------------------------------------------
+  // Coverage
+  // --------------------------------------------------------------------------
+  // The address of the one write in progress is kept until its response
+  // appears, so that a refused class sigma can be told from an unmapped
+  // address.
+  logic [AXI_ADDR_W-1:0] write_addr_q;
+  logic                  write_sigma;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_addr_q <= '0;
+    end else if (aw_fire) begin
+      write_addr_q <= s_axil_awaddr;
+    end
+  end
+
+  assign write_sigma = (write_addr_q >= REG_CLASS_BASE)
+      && (write_addr_q < REG_CLASS_BASE + AXI_ADDR_W'(CLASSES) * REG_CLASS_STRIDE)
+      && ((write_addr_q - REG_CLASS_BASE) % REG_CLASS_STRIDE == CLASS_SIGMA);
+
+  // SLVERR causes
+  c_slverr_write_unmapped :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      b_new && (s_axil_bresp == AXI_RESP_SLVERR) && !write_sigma);
+
+  c_slverr_write_sigma :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      b_new && (s_axil_bresp == AXI_RESP_SLVERR) && write_sigma);
+
+  c_slverr_read_unmapped :
+  cover property (@(posedge clk) disable iff (!rst_n) r_fire && (s_axil_rresp == AXI_RESP_SLVERR));
+
+  // Back-pressure at the ports
+  c_b_held :
+  cover property (@(posedge clk) disable iff (!rst_n) s_axil_bvalid && !s_axil_bready);
+
+  c_r_held :
+  cover property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid && !s_axil_rready);
+
+  c_evt_ready_low :
+  cover property (@(posedge clk) disable iff (!rst_n) !quiet && evt_valid && !evt_ready);
+
+  c_gnt_held :
+  cover property (@(posedge clk) disable iff (!rst_n) gnt_valid && !gnt_ready);
+
+  // Reset entered with a grant waiting at the port
+  c_reset_grant_waiting :
+  cover property (@(posedge clk) rst_n && gnt_valid && !gnt_ready ##1 !rst_n);
+
+  // Byte strobes of accepted write data, and event flag forms
+  covergroup cg_axil_strobe @(posedge clk);
+    option.per_instance = 1;
+    cp_strobe: coverpoint s_axil_wstrb iff (rst_n && w_fire) {bins pattern[] = {[0 : 15]};}
+  endgroup
+
+  covergroup cg_event_flags @(posedge clk);
+    option.per_instance = 1;
+    cp_flags: coverpoint evt_flags iff (rst_n && evt_valid && evt_ready) {
+      bins unflagged = {2'b00};
+      bins post_grant = {2'b01};
+      bins post_grant_empty = {2'b11};
+      bins empty_alone = {2'b10};
+    }
+  endgroup
+
+  cg_axil_strobe axil_strobe = new();
+  cg_event_flags event_flags = new();
 
 endmodule
