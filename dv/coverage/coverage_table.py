@@ -68,33 +68,36 @@ def read_exclusions(path):
     rules = []
     with open(path, encoding="utf-8") as text:
         for number, line in enumerate(text, 1):
-            line = line.strip()
-            if not line or line.startswith("#"):
+            if not line.strip() or line.lstrip().startswith("#"):
                 continue
-            words = line.split()
-            if len(words) < 4:
-                fail(f"{path}:{number}: an exclusion needs a target, a range and a reason")
-            target, span = words[0], words[1]
+            fields = [field.strip() for field in line.split("|")]
+            if len(fields) != 3 or not all(fields) or len(fields[2].split()) < 3:
+                fail(f"{path}:{number}: an exclusion needs a target, lines and a reason")
+            target, span, _ = fields
+            rule = {"pattern": target, "where": number, "used": 0}
             if target == "cover":
-                rules.append({"kind": "cover", "pattern": span, "where": number, "used": 0})
-                continue
-            if span == "all":
-                first, last = 0, 1 << 30
+                rule.update(kind="cover", pattern=span)
+            elif span == "all":
+                rule.update(kind="code", lines=None)
+            elif re.fullmatch(r"\d+(-\d+)?", span):
+                first, _, last = span.partition("-")
+                rule.update(kind="code", lines=set(range(int(first), int(last or first) + 1)))
             else:
-                match = re.fullmatch(r"(\d+)(?:-(\d+))?", span)
-                if not match:
-                    fail(f"{path}:{number}: bad line range {span}")
-                first = int(match.group(1))
-                last = int(match.group(2) or first)
-            rules.append({"kind": "code", "pattern": target, "first": first, "last": last,
-                          "where": number, "used": 0})
+                if not os.path.isfile(target):
+                    fail(f"{path}:{number}: {target} not found")
+                with open(target, encoding="utf-8") as source:
+                    found = {index for index, code in enumerate(source, 1) if span in code}
+                if not found:
+                    fail(f"{path}:{number}: text not found in {target}: {span}")
+                rule.update(kind="code", lines=found)
+            rules.append(rule)
     return rules
 
 
 def excluded(rules, path, line):
     for rule in rules:
         if rule["kind"] == "code" and fnmatch.fnmatch(path, rule["pattern"]) \
-                and rule["first"] <= line <= rule["last"]:
+                and (rule["lines"] is None or line in rule["lines"]):
             rule["used"] += 1
             return True
     return False
@@ -118,6 +121,7 @@ def main():
     parser.add_argument("--exclude", required=True)
     parser.add_argument("--points", default="")
     parser.add_argument("--limit", type=float, default=90.0)
+    parser.add_argument("--list", help="file for the lines and branches not hit")
     args = parser.parse_args()
 
     runs = sorted(os.listdir(args.data)) if os.path.isdir(args.data) else []
@@ -152,38 +156,43 @@ def main():
             key = (path, int(fields["l"]), fields.get("n", ""), fields["o"])
             arms[key] = arms.get(key, False) or count > 0
 
+    # Hit, total and excluded, for lines and then for branches
     table = {}
-    for (path, line), hit in lines.items():
-        row = table.setdefault(unit_of(path), [0, 0, 0, 0, 0])
-        if excluded(rules, path, line):
-            row[4] += 1
-            continue
-        row[0] += hit
-        row[1] += 1
-    for (path, line, _, _), hit in arms.items():
-        row = table.setdefault(unit_of(path), [0, 0, 0, 0, 0])
-        if excluded(rules, path, line):
-            row[4] += 1
-            continue
-        row[2] += hit
-        row[3] += 1
+    missed = []
+    for offset, items in ((0, lines), (3, arms)):
+        for key, hit in items.items():
+            path, line = key[0], key[1]
+            row = table.setdefault(unit_of(path), [0] * 6)
+            if excluded(rules, path, line):
+                row[offset + 2] += 1
+                continue
+            row[offset] += hit
+            row[offset + 1] += 1
+            if not hit:
+                missed.append((path, line, "line" if offset == 0 else f"branch {key[3]}"))
 
     def percent(hit, total):
         return 100.0 * hit / total if total else 100.0
 
-    header = f"{'Unit':<18} {'Lines':>13} {'Line %':>7} {'Branches':>13} {'Branch %':>9} {'Excluded':>9}"
+    def text(name, row):
+        return (f"{name:<17} {row[0]:>6} {row[1]:>6} {percent(row[0], row[1]):>7.1f} "
+                f"{row[3]:>6} {row[4]:>6} {percent(row[3], row[4]):>7.1f} {row[2]:>6} {row[5]:>6}")
+
+    header = (f"{'Unit':<17} {'Lines':>6} {'of':>6} {'%':>7} {'Branch':>6} {'of':>6} {'%':>7} "
+              f"{'Excl L':>6} {'Excl B':>6}")
     print(header)
     print("-" * len(header))
-    total = [0, 0, 0, 0, 0]
+    total = [0] * 6
     for unit in sorted(table):
-        row = table[unit]
-        total = [a + b for a, b in zip(total, row)]
-        print(f"{unit:<18} {row[0]:>6}/{row[1]:<6} {percent(row[0], row[1]):>7.1f} "
-              f"{row[2]:>6}/{row[3]:<6} {percent(row[2], row[3]):>9.1f} {row[4]:>9}")
+        total = [a + b for a, b in zip(total, table[unit])]
+        print(text(unit, table[unit]))
     print("-" * len(header))
-    print(f"{'Total':<18} {total[0]:>6}/{total[1]:<6} {percent(total[0], total[1]):>7.1f} "
-          f"{total[2]:>6}/{total[3]:<6} {percent(total[2], total[3]):>9.1f} {total[4]:>9}")
+    print(text("Total", total))
     print(f"{len(runs)} runs merged")
+    if args.list:
+        with open(args.list, "w", encoding="utf-8") as listing:
+            for path, line, kind in sorted(missed):
+                listing.write(f"{path}:{line} {kind}\n")
 
     # Cover points of the test plan
     errors = []
@@ -215,7 +224,7 @@ def main():
     for rule in rules:
         if not rule["used"]:
             errors.append(f"exclusion on line {rule['where']} matches nothing")
-    for name, hit in (("line", total[0:2]), ("branch", total[2:4])):
+    for name, hit in (("line", total[0:2]), ("branch", total[3:5])):
         if percent(*hit) < args.limit:
             errors.append(f"{name} coverage {percent(*hit):.1f}% is below {args.limit:g}%")
     for error in errors:

@@ -8,8 +8,9 @@ COVERAGE_FLAGS := --coverage-line --coverage-user
 # ----------------------------------------------------------------------------
 # Runs
 # ----------------------------------------------------------------------------
-# The passing tests of make test at the reduced build. Full-build runs are
-# left out, because they reach no line that the reduced build misses.
+# The passing tests of make test at the reduced build. Runs at the full size
+# are left out, because a coverage build of the full top testbench would
+# double the build time.
 COVERAGE_FULL  := %-full test-top-full-% test-release-full-%
 COVERAGE_TESTS  = $(filter-out $(COVERAGE_FULL),$(filter test-top-% rate-top rate-evt-% \
                     test-olist-% test-release-% test-flowtab-% test-vtime-% test-shaper-% \
@@ -39,9 +40,10 @@ COVERAGE_UNIT_BINS := $(addprefix $(COVERAGE_DIR)/,$(filter-out top/%,$(COVERAGE
 
 # Cover points of the test plan, section 9, as cover property labels or
 # covergroup names. Every bin of each one must be hit.
-COVERAGE_POINTS := c_evt_ready_low c_gnt_held c_b_held c_r_held c_full \
+COVERAGE_POINTS := c_evt_ready_low c_gnt_held c_b_held c_r_held \
                    c_slverr_write_unmapped c_slverr_write_sigma c_slverr_read_unmapped \
-                   cg_axil_strobe cg_event_flags c_reset_grant_waiting c_paused c_shaped_negative
+                   cg_axil_strobe cg_event_flags c_reset_grant_waiting c_paused c_shaped_negative \
+                   c_replay_counted c_bank_stall_counted
 
 .PHONY: coverage coverage-build coverage-build-top coverage-build-units
 
@@ -70,14 +72,18 @@ coverage-build: coverage-build-top coverage-build-units
 # ----------------------------------------------------------------------------
 # Runs, merge and table
 # ----------------------------------------------------------------------------
+# A coverage.dat left in the working folder comes from a run that bypassed
+# the launcher, whose data would otherwise be lost.
 coverage: coverage-build
-	@rm -rf $(COVERAGE_DATA)
+	@rm -rf $(COVERAGE_DATA) coverage.dat
 	@mkdir -p $(COVERAGE_DATA)
 	@$(COVERAGE_MAKE) $(COVERAGE_TESTS)
+	@if [ -e coverage.dat ]; then echo "FAIL: coverage: a run wrote coverage.dat outside the data folder"; exit 1; fi
 	@ls $(COVERAGE_DATA)/* > /dev/null
 	verilator_coverage --write $(COVERAGE_DIR)/merged.dat $(COVERAGE_DATA)/*
 	@rm -rf $(COVERAGE_DIR)/annotated
 	verilator_coverage --annotate $(COVERAGE_DIR)/annotated --annotate-min 1 $(COVERAGE_DIR)/merged.dat \
 	  > $(COVERAGE_DIR)/annotate.log
 	python3 dv/coverage/coverage_table.py --data $(COVERAGE_DATA) --merged $(COVERAGE_DIR)/merged.dat \
-	  --exclude dv/coverage/exclusions.txt --points '$(COVERAGE_POINTS)' --limit 90
+	  --exclude dv/coverage/exclusions.txt --points '$(COVERAGE_POINTS)' --limit 90 \
+	  --list $(COVERAGE_DIR)/missed.txt

@@ -18,6 +18,7 @@ module nmt_top_port_chk
     input logic [             1:0] s_axil_bresp,
     input logic                    s_axil_arvalid,
     input logic                    s_axil_arready,
+    input logic [  AXI_ADDR_W-1:0] s_axil_araddr,
     input logic                    s_axil_rvalid,
     input logic                    s_axil_rready,
     input logic [  AXI_DATA_W-1:0] s_axil_rdata,
@@ -214,6 +215,17 @@ module nmt_top_port_chk
       && (write_addr_q < REG_CLASS_BASE + AXI_ADDR_W'(CLASSES) * REG_CLASS_STRIDE)
       && ((write_addr_q - REG_CLASS_BASE) % REG_CLASS_STRIDE == CLASS_SIGMA);
 
+  // The read address is kept in the same way, for the counter reads below.
+  logic [AXI_ADDR_W-1:0] read_addr_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_addr_q <= '0;
+    end else if (ar_fire) begin
+      read_addr_q <= s_axil_araddr;
+    end
+  end
+
   // SLVERR causes
   c_slverr_write_unmapped :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -238,6 +250,15 @@ module nmt_top_port_chk
 
   c_gnt_held :
   cover property (@(posedge clk) disable iff (!rst_n) gnt_valid && !gnt_ready);
+
+  // List engine replays and bank stalls, seen as counters read non-zero
+  c_replay_counted :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      r_fire && (read_addr_q == REG_CNT_REPLAYS) && (s_axil_rdata != '0));
+
+  c_bank_stall_counted :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      r_fire && (read_addr_q == REG_CNT_BANK_STALLS) && (s_axil_rdata != '0));
 
   // Reset entered with a grant waiting at the port
   c_reset_grant_waiting :

@@ -99,6 +99,7 @@ module nmt_top_tb;
       .s_axil_bresp  (s_axil_bresp),
       .s_axil_arvalid(s_axil_arvalid),
       .s_axil_arready(s_axil_arready),
+      .s_axil_araddr (s_axil_araddr),
       .s_axil_rvalid (s_axil_rvalid),
       .s_axil_rready (s_axil_rready),
       .s_axil_rdata  (s_axil_rdata),
