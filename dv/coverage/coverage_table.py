@@ -218,7 +218,7 @@ def main():
               if entry["fields"].get("t") == "user" and entry["count"] == 0]
     for entry in others:
         fields = entry["fields"]
-        print(f"INFO: checker cover property not hit: {fields['f']}:{fields['l']} "
+        print(f"INFO: cover property not hit: {fields['f']}:{fields['l']} "
               f"{fields.get('o', '')}")
 
     for rule in rules:
