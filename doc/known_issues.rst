@@ -256,5 +256,12 @@ runs in make test and is reported there without failing the run.
        that the engine loses an id pushed again before its removal's
        response, which the engine specification forbids callers to do.
    * - Coverage
-     - No coverage target exists. The line, branch and cover-point figures
-       are not measured.
+     - Missed, and outside CI. make coverage measures 94.9% of lines and
+       88.5% of branches against 90%. Of the 174 branches missed, 137 are
+       the remove, move, reweight and flush paths of nmt_sched_cmd.sv, which
+       only tests listed above reach, and a failing run writes no coverage
+       data. The cover point c_replay_counted is not hit, because no passing
+       top-level test makes the list engine replay. The cover points of the
+       Normanton-TM Test Plan, section 9, that need cover properties in the
+       bound checkers are not collected (section 10 of the test plan lists
+       them). The common, event and model unit tests are not measured.

@@ -604,9 +604,26 @@ Reset                            Reset with a flow in each state
 The mutant table runs in CI (``make mutants``). The formal proofs of the
 list invariants and of no loss (``make formal``, section 11) run outside it,
 because they take about 19 minutes of CPU time, and their SVA run on a random
-stream (formal-sim) is part of make test. Coverage (90% of lines and branches
-and every cover point above) and the gate-level test of the reduced build
-after ``make pnr`` do not exist yet.
+stream (formal-sim) is part of make test.
+
+``make coverage`` builds the top-level testbench at the reduced size and the
+unit testbenches of the list engine, release list, flow table, virtual time,
+shaper, root and register file with Verilator line and user coverage. It runs
+every passing test of make test at the reduced size on these builds, with the
+same seeds, merges the data with verilator_coverage and prints the lines and
+branches hit per RTL folder and in total. A branch is one arm of an if or
+case statement. The code listed in dv/coverage/exclusions.txt, each entry
+with its reason, is left out of the figures. The target fails below 90% of
+lines or branches, when a cover point that it lists is not hit, when a run
+writes no data and on any tool error. It runs outside CI, because a run from
+a clean build took about 45 minutes (make -j2 coverage, on an 8-core machine
+shared with other builds). The cover points of section 9 that can be seen at
+the ports are collected in the port checker of the top-level testbench. The
+others (the event and command state crosses, tenant transitions, clamp, D_V
+lag, key wrap, release, speculative head, parking, list-engine split, borrow
+and merge, grant FIFO full, reset with a flow in each state) need cover
+properties in the bound checkers and are not collected yet. The gate-level
+test of the reduced build after ``make pnr`` does not exist yet.
 
 11. Formal proofs
 =================

@@ -71,10 +71,11 @@ slot for the block.
 | Block grants per slot, 4,096 flows over 64 tenants | `make rate-top` | 0.0219 uniform, 0.0218 one tenant, 0.0219 dominant, target 1.0 missed |
 | Block grants per slot, a quarter of the flows paced | `make rate-top-paced` | 0.0202, target 1.0 missed |
 | Block grants in a window of coalesced events, 64 flows | `make rate-evt-coalesced` | 122 grants, evt_ready never low |
-| List-engine operations per cycle, one parent, mixed weights | `make rate-olist` | 0.032, target 0.5 missed |
+| List-engine operations per cycle, one parent, mixed weights | `make rate-olist` | 0.048, target 0.5 missed |
 | List-engine operations per cycle, one parent, clamp-heavy | `make rate-olist` | 0.050, target 0.5 missed |
 | List-engine operations per cycle, 64 parents | `make rate-olist` | 0.631, target 1.0 missed |
-| List-engine and pool proofs at small sizes | `make formal` | Results, loss, order and progress bounded at 32 and 35 steps, pool conservation unbounded, all pass (about 19 minutes of CPU time, outside CI) |
+| List-engine and pool proofs at small sizes | `make formal` | Results, loss, order and progress bounded at 32 and 35 steps, pool conservation unbounded, all pass (about 22 minutes, outside CI) |
+| Line and branch coverage of the RTL, reduced build | `make coverage` | 94.9% of lines, 88.5% of branches, target 90% missed (outside CI) |
 | Reduced flow-list engine after synthesis | `make synth-unit-olist` | 525,297 cells, 66,799 flops, 352 macros (before the held descriptors; timing not reported), target 250,000 cells missed |
 | Release list without its engine (64 tenants), slow corner after synthesis | `make synth-unit-release` | 178,271 cells, -10.4 ps (one endpoint, the perf_push output), timing at 425 MHz missed |
 | Register file, slow corner after synthesis | `make synth-unit-csr` | 33,813 cells, +714.0 ps |
@@ -99,6 +100,7 @@ C compiler. The OpenROAD flow is needed only for `make synth` and `make pnr`.
 | `make test` | Every self-checking unit and top-level test |
 | `make mutants` | Planted-fault runs from `dv/mutants/mutants.tsv` |
 | `make formal` | SymbiYosys proofs of the list engine and the pool at small sizes (outside CI) |
+| `make coverage` | Line, branch and cover-point coverage of the passing tests (outside CI) |
 | `make synth` | Full-size synthesis and timing on ASAP7 |
 | `make pnr` | Reduced-size layout on ASAP7 (outside CI) |
 
