@@ -60,22 +60,26 @@ module nmt_sched_chk
     input logic          rekey_rsp_valid,
 
     // Refills in flight
-    input logic            refill_post,
-    input tenant_id_t      refill_post_tenant,
-    input logic            refill_room,
-    input logic            refill_valid       [REFILL_DEPTH],
-    input logic            refill_filled      [REFILL_DEPTH],
-    input logic            refill_fill,
-    input refill_request_t refill_entry       [REFILL_DEPTH],
-    input logic            result_done,
-    input tenant_id_t      record_tenant,
-    input tenant_id_t      result_tenant,
-    input logic            decision_wait,
-    input logic            refill_port_wait,
-    input logic            refill_key_request,
-    input logic            refill_key_answer,
-    input logic            refill_list_request,
-    input logic            refill_list_answer,
+    input logic                                       refill_post,
+    input tenant_id_t                                 refill_post_tenant,
+    input logic                                       refill_room,
+    input logic                                       refill_valid       [REFILL_DEPTH],
+    input logic                                       refill_filled      [REFILL_DEPTH],
+    input logic                                       refill_fill,
+    input logic                                       refill_void        [REFILL_DEPTH],
+    input logic                                       hold_take,
+    input logic                                       hold_fill,
+    input logic            [$clog2(REFILL_DEPTH)-1:0] held,
+    input refill_request_t                            refill_entry       [REFILL_DEPTH],
+    input logic                                       result_done,
+    input tenant_id_t                                 record_tenant,
+    input tenant_id_t                                 result_tenant,
+    input logic                                       decision_wait,
+    input logic                                       refill_port_wait,
+    input logic                                       refill_key_request,
+    input logic                                       refill_key_answer,
+    input logic                                       refill_list_request,
+    input logic                                       refill_list_answer,
 
     // Cycle profile
     input seq_state_e  state,
@@ -97,10 +101,12 @@ module nmt_sched_chk
     input event_state_e lane_state,
     input lane_wait_e   lane_wait_reason,
     input logic         lane_busy,
-    input logic         lane_settled,
-    input logic         lane_heavy,
-    input logic         lane_listed,
-    input class_id_t    lane_class,
+    input logic         lane_light,
+    input logic         lane_tag_pending,
+    input logic         lane_push_pending,
+    input logic         refill_vt_take,
+    input tenant_id_t   refill_vt_tenant,
+    input tenant_id_t   refill_list_tenant,
     input tenant_id_t   lane_tenant,
     input logic         lane_hold,
     input logic         lane_table_read,
@@ -108,15 +114,15 @@ module nmt_sched_chk
     input logic         lane_order_hold,
     input logic         seq_job,
     input tenant_id_t   seq_tenant,
-    input logic         take_job,
-    input class_id_t    decision_class
+    input logic         take_job
 );
 
   function automatic logic in_flight(input tenant_id_t probe);
     logic found;
     found = 1'b0;
     for (int unsigned index = 0; index < REFILL_DEPTH; index++) begin
-      if (refill_valid[index] && refill_filled[index] && (refill_entry[index].tenant == probe)) begin
+      if (refill_valid[index] && refill_filled[index] && !refill_void[index] &&
+          (refill_entry[index].tenant == probe)) begin
         found = 1'b1;
       end
     end
@@ -169,14 +175,20 @@ module nmt_sched_chk
   // No sequencer job and no decision starts while a lane job is heavy, and a
   // decision never starts beside a light job on a listed tenant of its class.
   a_lane_heavy :
-  assert property (@(posedge clk) disable iff (!rst_n) take_job && lane_busy |->
-      lane_settled && !lane_heavy)
+  assert property (@(posedge clk) disable iff (!rst_n) take_job && lane_busy |-> lane_light)
   else $error("sequencer job started beside a heavy event lane job");
 
-  a_lane_class :
-  assert property (@(posedge clk) disable iff (!rst_n) take_decision && lane_busy |->
-      !(lane_listed && (lane_class == decision_class)))
-  else $error("decision of class %0d beside an event job on a listed tenant", decision_class);
+  // A refill of the tenant of an older light lane job charges V_t only after
+  // the job's flow tag, and chooses only after the job's flow push.
+  a_lane_refill_tag :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_tag_pending && refill_vt_take |->
+      refill_vt_tenant != lane_tenant)
+  else $error("refill of tenant %0d charged V_t ahead of an older event tag", lane_tenant);
+
+  a_lane_refill_list :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_push_pending && refill_list_request |->
+      refill_list_tenant != lane_tenant)
+  else $error("refill of tenant %0d chose ahead of an older event push", lane_tenant);
 
   a_lane_command :
   assert property (@(posedge clk) disable iff (!rst_n) take_command |-> !lane_busy)
@@ -207,6 +219,28 @@ module nmt_sched_chk
       refill_post_tenant
   ))
   else $error("second refill of tenant %0d in flight", refill_post_tenant);
+
+  // An entry held by the event lane is filled once, after it was taken.
+  logic hold_open;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hold_open <= 1'b0;
+    end else if (hold_take) begin
+      hold_open <= 1'b1;
+    end else if (hold_fill) begin
+      hold_open <= 1'b0;
+    end
+  end
+
+  a_hold_fill :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_fill |-> hold_open &&
+      refill_valid[held] && !refill_filled[held])
+  else $error("event lane filled a refill entry that it does not hold");
+
+  a_hold_single :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_take |-> !hold_open)
+  else $error("event lane held a second refill entry");
 
   a_decision_tenant_settled :
   assert property (@(posedge clk) disable iff (!rst_n) class_result |-> !in_flight(
@@ -492,98 +526,102 @@ endmodule
 
 `ifndef SYNTHESIS
 bind nmt_sched nmt_sched_chk u_sched_chk (
-    .clk(clk),
-    .rst_n(rst_n),
-    .init_done(init_done),
-    .idle(idle),
-    .take_decision(take_decision),
-    .take_command(take_command),
-    .caught_up(caught_up),
-    .apply_hold(ctl.apply_hold),
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .init_done           (init_done),
+    .idle                (idle),
+    .take_decision       (take_decision),
+    .take_command        (take_command),
+    .caught_up           (caught_up),
+    .apply_hold          (ctl.apply_hold),
     .configure_same_class(configure_same_class),
-    .deferral_taken(deferral_taken),
-    .event_lookup(lane_lookup),
-    .event_kind(lane_kind),
-    .event_added(ft_evt.lookup_rsp_status.added),
-    .event_state(ft_evt.lookup_rsp_status.state),
-    .outcome_push(outcome_push),
-    .outcome_in_ready(outcome_in_ready),
-    .outcome_full(outcome_full),
-    .outcome_empty(outcome_empty),
-    .outcome_valid(outcome_valid),
-    .command_full(command_full),
-    .command_level(command_level),
-    .command_empty(command_empty),
-    .tenants_dec_valid(tenants.dec_valid),
-    .tenants_dec_ready(tenants.dec_ready),
-    .class_result(class_result),
-    .tenants_rsp_status(tenants.rsp_status),
-    .tenants_rsp_id(tenants.rsp_entry.id),
-    .flows_rsp_valid(flows.rsp_valid),
-    .flows_rsp_op(flows.rsp_op),
-    .flows_rsp_status(flows.rsp_status),
-    .vt_req_valid(vt.req_valid),
-    .vt_req_ready(vt.req_ready),
-    .sh_req_valid(sh.req_valid),
-    .sh_req_ready(sh.req_ready),
-    .grant_push(evq.grant_push),
-    .grant_room(evq.grant_room),
-    .phase_evt(ft_evt.phase),
-    .phase_sched(ft_sched.phase),
-    .phase_cmd(ft_cmd.phase),
-    .ft_sched_init_done(ft_sched.init_done),
-    .ft_cmd_init_done(ft_cmd.init_done),
-    .refill_rsp_valid(ft_sched.refill_rsp_valid),
-    .refill_rsp_tenant(ft_sched.refill_rsp_tenant),
-    .tenant(refill_tenant),
-    .lookup_rsp_valid(ft_evt.lookup_rsp_valid),
-    .rekey_rsp_valid(ft_evt.rekey_rsp_valid),
-    .refill_post(refill_post),
-    .refill_post_tenant(refill_request.tenant),
-    .refill_room(refill_room),
-    .refill_valid(u_refill.valid_q),
-    .refill_filled(u_refill.filled_q),
-    .refill_fill(state_q == SQ_DC_TENANT),
-    .refill_entry(u_refill.entry_q),
-    .result_done(result_done),
-    .record_tenant(tenant_q),
-    .result_tenant(result_q.tenant),
-    .decision_wait(decision_wait),
-    .refill_port_wait(refill_port_wait),
-    .refill_key_request(refill_vt_valid && refill_vt_ready && refill_vt_wait),
-    .refill_key_answer(vt.rsp_valid && (vt.rsp_ctx == CTX_W'(CTX_REFILL))),
-    .refill_list_request(refill_list_valid && refill_list_ready && refill_list_op == OL_DEQ),
-    .refill_list_answer(flows.rsp_valid && (flows.rsp_op == OL_DEQ) && (flows.rsp_tag == '0)),
-    .state(state_q),
-    .take_result(take_result),
-    .take_continue(take_continue),
-    .take_outcome(take_outcome),
-    .take_release(take_release),
-    .take_event(take_event),
-    .take_event_kind(evq.event_head.kind),
-    .answer_wait(dc_pending_q && !dc_answered_q && !tenants_done),
-    .interlock_wait(interlock_wait),
-    .lane_wait(lane_wait),
-    .charge_wait(charge_wait_q != '0),
-    .refill_late(refill_late),
-    .class_offered(root.take_valid && evq.grant_room),
-    .tenants_quiet(tenants_quiet),
-    .lane_state(lane_state),
-    .lane_wait_reason(lane_wait_reason),
-    .lane_busy(lane_busy),
-    .lane_settled(lane_settled),
-    .lane_heavy(lane_heavy),
-    .lane_listed(lane_listed),
-    .lane_class(lane_class),
-    .lane_tenant(lane_tenant),
-    .lane_hold(lane_hold),
-    .lane_table_read(lane_table_rd_valid && lane_table_rd_ready),
-    .lane_push           ((lane_tenants_valid && lane_tenants_ready) ||
-                          (lane_rel_valid && lane_rel_ready) || (lane_refill_valid && lane_refill_ready)),
-    .lane_order_hold(lane_order_hold),
-    .seq_job(seq_job_q),
-    .seq_tenant(tenant_q),
-    .take_job(take_outcome || take_release_seq || take_decision),
-    .decision_class(root.take_class)
+    .deferral_taken      (deferral_taken),
+    .event_lookup        (lane_lookup),
+    .event_kind          (lane_kind),
+    .event_added         (ft_evt.lookup_rsp_status.added),
+    .event_state         (ft_evt.lookup_rsp_status.state),
+    .outcome_push        (outcome_push),
+    .outcome_in_ready    (outcome_in_ready),
+    .outcome_full        (outcome_full),
+    .outcome_empty       (outcome_empty),
+    .outcome_valid       (outcome_valid),
+    .command_full        (command_full),
+    .command_level       (command_level),
+    .command_empty       (command_empty),
+    .tenants_dec_valid   (tenants.dec_valid),
+    .tenants_dec_ready   (tenants.dec_ready),
+    .class_result        (class_result),
+    .tenants_rsp_status  (tenants.rsp_status),
+    .tenants_rsp_id      (tenants.rsp_entry.id),
+    .flows_rsp_valid     (flows.rsp_valid),
+    .flows_rsp_op        (flows.rsp_op),
+    .flows_rsp_status    (flows.rsp_status),
+    .vt_req_valid        (vt.req_valid),
+    .vt_req_ready        (vt.req_ready),
+    .sh_req_valid        (sh.req_valid),
+    .sh_req_ready        (sh.req_ready),
+    .grant_push          (evq.grant_push),
+    .grant_room          (evq.grant_room),
+    .phase_evt           (ft_evt.phase),
+    .phase_sched         (ft_sched.phase),
+    .phase_cmd           (ft_cmd.phase),
+    .ft_sched_init_done  (ft_sched.init_done),
+    .ft_cmd_init_done    (ft_cmd.init_done),
+    .refill_rsp_valid    (ft_sched.refill_rsp_valid),
+    .refill_rsp_tenant   (ft_sched.refill_rsp_tenant),
+    .tenant              (refill_tenant),
+    .lookup_rsp_valid    (ft_evt.lookup_rsp_valid),
+    .rekey_rsp_valid     (ft_evt.rekey_rsp_valid),
+    .refill_post         (refill_post),
+    .refill_post_tenant  (refill_request.tenant),
+    .refill_room         (refill_room),
+    .refill_valid        (u_refill.valid_q),
+    .refill_filled       (u_refill.filled_q),
+    .refill_void         (u_refill.void_q),
+    .refill_fill         (state_q == SQ_DC_TENANT),
+    .hold_take           (lane_hold_valid && lane_hold_ready),
+    .hold_fill           (lane_hold_fill),
+    .held                (u_refill.held_q),
+    .refill_entry        (u_refill.entry_q),
+    .result_done         (result_done),
+    .record_tenant       (tenant_q),
+    .result_tenant       (result_q.tenant),
+    .decision_wait       (decision_wait),
+    .refill_port_wait    (refill_port_wait),
+    .refill_key_request  (refill_vt_valid && refill_vt_ready && refill_vt_wait),
+    .refill_key_answer   (vt.rsp_valid && (vt.rsp_ctx == CTX_W'(CTX_REFILL))),
+    .refill_list_request (refill_list_valid && refill_list_ready && refill_list_op == OL_DEQ),
+    .refill_list_answer  (flows.rsp_valid && (flows.rsp_op == OL_DEQ) && (flows.rsp_tag == '0)),
+    .state               (state_q),
+    .take_result         (take_result),
+    .take_continue       (take_continue),
+    .take_outcome        (take_outcome),
+    .take_release        (take_release),
+    .take_event          (take_event),
+    .take_event_kind     (evq.event_head.kind),
+    .answer_wait         (dc_pending_q && !dc_answered_q && !tenants_done),
+    .interlock_wait      (interlock_wait),
+    .lane_wait           (lane_wait),
+    .charge_wait         (charge_wait_q != '0),
+    .refill_late         (refill_late),
+    .class_offered       (root.take_valid && evq.grant_room),
+    .tenants_quiet       (tenants_quiet),
+    .lane_state          (lane_state),
+    .lane_wait_reason    (lane_wait_reason),
+    .lane_busy           (lane_busy),
+    .lane_light          (lane_light),
+    .lane_tag_pending    (lane_tag_pending),
+    .lane_push_pending   (lane_push_pending),
+    .refill_vt_take      (refill_vt_valid && refill_vt_ready),
+    .refill_vt_tenant    (refill_vt_parent),
+    .refill_list_tenant  (refill_list_parent),
+    .lane_tenant         (lane_tenant),
+    .lane_hold           (lane_hold),
+    .lane_table_read     (lane_table_rd_valid && lane_table_rd_ready),
+    .lane_push           (lane_ordered_push),
+    .lane_order_hold     (lane_order_hold),
+    .seq_job             (seq_job_q),
+    .seq_tenant          (tenant_q),
+    .take_job            (take_outcome || take_release_seq || take_decision)
 );
 `endif

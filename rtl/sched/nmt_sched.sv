@@ -311,6 +311,13 @@ module nmt_sched
   tenant_id_t      refill_tenant;
   logic            refill_port_wait;
   logic            seq_vt_valid;
+  logic            lane_hold_valid;
+  logic            lane_hold_ready;
+  logic            lane_hold_fill;
+  logic            lane_hold_void;
+  refill_request_t lane_hold_request;
+  logic            lane_tag_pending;
+  logic            lane_push_pending;
 
   assign probe_tenant[PROBE_COMMAND] = command_head.tenant;
   assign probe_tenant[PROBE_OUTCOME] = outcome_head.tenant;
@@ -330,6 +337,14 @@ module nmt_sched
       .post_fill          (state_q == SQ_DC_TENANT),
       .post               (refill_request),
       .post_room          (refill_room),
+      .hold_valid         (init_done && lane_hold_valid),
+      .hold               (lane_hold_request),
+      .hold_ready         (lane_hold_ready),
+      .hold_fill          (init_done && lane_hold_fill),
+      .hold_void          (lane_hold_void),
+      .lane_tenant        (lane_tenant),
+      .lane_tag_pending   (lane_tag_pending),
+      .lane_push_pending  (lane_push_pending),
       .bucket_valid       (sh.rsp_valid && (sh.rsp_ctx == CTX_W'(CTX_GRANT))),
       .bucket_wait        (sh.rsp_wait),
       .bucket_release     (grant_release_t'(sh.rsp_release)),
@@ -517,14 +532,15 @@ module nmt_sched
   // Event lane interlocks
   // --------------------------------------------------------------------------
   // Jobs of the lane and the sequencer on one tenant never overlap. A lane
-  // job is heavy until its tenant record is read, and stays heavy when it
-  // may list a tenant, push into the release list or start a refill. While
-  // it is heavy the sequencer starts no input job and no decision. A light
-  // job on a listed tenant holds decisions of that tenant's class only.
+  // job is heavy until its tenant is known, and stays heavy when it may list
+  // a tenant or push into the release list. While it is heavy the sequencer
+  // starts no input job and no decision. A decision may choose the tenant of
+  // a light job, and its refill then waits for the job (nmt_sched_refill).
   logic      lane_busy;
   logic      lane_settled;
+  logic      lane_known;
+  logic      lane_pace;
   logic      lane_heavy;
-  logic      lane_listed;
   class_id_t lane_class;
   cycle_t    lane_time;
   logic      lane_hold;
@@ -534,6 +550,7 @@ module nmt_sched
   logic      lane_younger_q;
   logic      seq_job_q;
   logic      seq_command;
+  logic      lane_light;
   logic      lane_allows_outcome;
   logic      lane_allows_release;
   logic      lane_allows_decision;
@@ -547,12 +564,17 @@ module nmt_sched
       (seq_job_q && (tenant_q == lane_tenant));
   assign lane_order_hold = lane_younger_q && seq_job_q;
 
-  assign lane_allows_outcome = !lane_busy ||
-      (lane_settled && !lane_heavy && (lane_tenant != outcome_head.tenant));
+  // Before its record is read, a lane job whose tenant is away from its
+  // class or refilling can only list a flow in that tenant, and a refill
+  // that it may start has its entry held already, so it is light unless the
+  // flow is paced.
+  assign lane_light = lane_known && (lane_settled ? !lane_heavy : (!lane_pace &&
+      (tenant_away_q[tenant_addr_t'(lane_tenant)] || probe_busy[PROBE_EVENT])));
+
+  assign lane_allows_outcome = !lane_busy || (lane_light && (lane_tenant != outcome_head.tenant));
   assign lane_allows_release = !lane_busy ||
-      (lane_settled && !lane_heavy && (lane_tenant != tenant_id_t'(rel.rel_id)));
-  assign lane_allows_decision = !lane_busy ||
-      (lane_settled && !lane_heavy && !(lane_listed && (lane_class == root.take_class)));
+      (lane_light && (lane_tenant != tenant_id_t'(rel.rel_id)));
+  assign lane_allows_decision = !lane_busy || lane_light;
 
   // A sequencer job taken while the lane runs is younger, and a lane job
   // taken while the sequencer runs one waits for it at every ordered push.
@@ -843,15 +865,12 @@ module nmt_sched
   entry_id_t        lane_rel_id;
   release_t         lane_rel_time;
   logic             lane_rel_ready;
-  logic             lane_refill_valid;
-  logic             lane_refill_ready;
   logic             lane_head_valid;
   logic             lane_note_valid;
   event_state_e     lane_state;
   lane_wait_e       lane_wait_reason;
   event_kind_e      lane_kind;
   logic             lane_lookup;
-  logic             seq_post;
 
   nmt_sched_requests #(
       .NUM_TENANTS(NUM_TENANTS)
@@ -1028,16 +1047,21 @@ module nmt_sched
       .rel_kind         (lane_rel_kind),
       .rel_id           (lane_rel_id),
       .rel_time         (lane_rel_time),
-      .refill_valid     (lane_refill_valid),
-      .refill_ready     (lane_refill_ready),
+      .hold_valid       (lane_hold_valid),
+      .hold_ready       (lane_hold_ready),
+      .hold_fill        (lane_hold_fill),
+      .hold_void        (lane_hold_void),
       .head_valid       (lane_head_valid),
       .note_valid       (lane_note_valid),
       .busy             (lane_busy),
       .tenant           (lane_tenant),
       .job_time         (lane_time),
+      .known            (lane_known),
+      .pace             (lane_pace),
+      .tag_pending      (lane_tag_pending),
+      .push_pending     (lane_push_pending),
       .settled          (lane_settled),
       .heavy            (lane_heavy),
-      .listed           (lane_listed),
       .cls              (lane_class),
       .state            (lane_state),
       .wait_reason      (lane_wait_reason),
@@ -1055,36 +1079,34 @@ module nmt_sched
       !result_q.deferred;
   assign result_done = init_done && (state_q == SQ_WRITE_BACK) && result_job_q;
 
-  // A lane refill takes the entry only in a cycle without a decision's
-  // reservation or fill, or a refill of the sequencer.
   always_comb begin
-    seq_post = 1'b0;
+    refill_post                    = 1'b0;
+    refill_request                 = '0;
+    refill_request.tenant          = tenant_q;
+    refill_request.start           = (state_q == SQ_DC_TENANT) ? dc_time_q : job_time_q;
+    refill_request.decision        = state_q == SQ_DC_TENANT;
+    refill_request.head_flow       = table_rd_data.head_flow;
+    refill_request.head_len        = table_rd_data.head_len;
+    refill_request.head_finish     = table_rd_data.head_finish;
+    refill_request.head_inv_weight = table_rd_data.head_inv_weight;
+    refill_request.sigma           = table_rd_data.sigma;
     unique case (state_q)
-      SQ_DC_TENANT: seq_post = 1'b1;
+      SQ_DC_TENANT: refill_post = 1'b1;
       SQ_OC_CHOOSE:
-      seq_post = !table_rd_data.head_valid && (table_rd_data.flow_count != '0) &&
+      refill_post = !table_rd_data.head_valid && (table_rd_data.flow_count != '0) &&
           (job_kind_q != JOB_RELEASE);
       default: ;
     endcase
+    if (!init_done) begin
+      refill_post = 1'b0;
+    end
   end
 
-  assign lane_refill_ready = init_done && refill_room && !seq_post && !take_decision;
-
+  // Refill entry held by the event lane
   always_comb begin
-    refill_post = init_done && (seq_post || (lane_refill_valid && lane_refill_ready));
-    refill_request = '0;
-    refill_request.tenant = tenant_q;
-    refill_request.start = (state_q == SQ_DC_TENANT) ? dc_time_q : job_time_q;
-    refill_request.decision = state_q == SQ_DC_TENANT;
-    refill_request.head_flow = table_rd_data.head_flow;
-    refill_request.head_len = table_rd_data.head_len;
-    refill_request.head_finish = table_rd_data.head_finish;
-    refill_request.head_inv_weight = table_rd_data.head_inv_weight;
-    refill_request.sigma = table_rd_data.sigma;
-    if (!seq_post) begin
-      refill_request.tenant = lane_tenant;
-      refill_request.start  = lane_time;
-    end
+    lane_hold_request        = '0;
+    lane_hold_request.tenant = lane_tenant;
+    lane_hold_request.start  = lane_time;
   end
 
   // --------------------------------------------------------------------------
@@ -1390,11 +1412,14 @@ module nmt_sched
   logic configure_same_class;
   logic deferral_taken;
   logic class_result;
+  logic lane_ordered_push;
 
   assign configure_same_class = !(state_q == SQ_CMD_VTIME && cmd_op_q == CMD_CFG_TENANT &&
       vtime_waited && record_q.configured && cmd_class_q != record_q.cls);
   assign deferral_taken = refill_deferral;
   assign class_result = tenants_done;
+  assign lane_ordered_push = (lane_tenants_valid && lane_tenants_ready) ||
+      (lane_rel_valid && lane_rel_ready) || (lane_hold_valid && lane_hold_ready);
   assign grant = evq.grant_push;
   assign grant_class = class_q;
   assign grant_len = record_q.head_len;

@@ -85,9 +85,11 @@ module nmt_sched_events
     output entry_id_t     rel_id,
     output release_t      rel_time,
 
-    // Refill of a deferred tenant
-    output logic refill_valid,
-    input  logic refill_ready,
+    // Refill entry held for a post-grant event, filled at the end of the job
+    output logic hold_valid,
+    input  logic hold_ready,
+    output logic hold_fill,
+    output logic hold_void,
 
     // Head length of a tenant and the freed-flow note
     output logic head_valid,
@@ -97,9 +99,12 @@ module nmt_sched_events
     output logic         busy,
     output tenant_id_t   tenant,
     output cycle_t       job_time,
+    output logic         known,
+    output logic         pace,
+    output logic         tag_pending,
+    output logic         push_pending,
     output logic         settled,
     output logic         heavy,
-    output logic         listed,
     output class_id_t    cls,
     output event_state_e state,
     output lane_wait_e   wait_reason,
@@ -131,7 +136,8 @@ module nmt_sched_events
   tag_t         listed_finish_q;
   key_t         vtime_key_q;
   release_t     wait_release_q;
-  logic         write_back_q;
+  logic         held_q;
+  logic         listed;
 
   // --------------------------------------------------------------------------
   // Job kind and record view
@@ -285,25 +291,57 @@ module nmt_sched_events
     end
   end
 
-  // A deferred tenant whose granted flow has answered starts its refill
-  // after the flow is placed, in logical order with the sequencer's refills.
-  assign refill_valid = (state_q == EV_POST) && !order_hold;
-  assign head_valid   = (state_q == EV_WRITE) && phase_0 && becomes_head;
-  assign note_valid   = (state_q == EV_EMPTY) && phase_0 && freeing_q;
+  // A post-grant event holds a refill entry in logical order before it reads
+  // the tenant, because the tenant may be deferred for this flow and then
+  // refills from the event's cycle. The entry is filled once the flow is
+  // placed, or made void.
+  logic finishing;
+  logic refill_now;
+
+  assign hold_valid = (state_q == EV_RESERVE) && !order_hold;
+  assign refill_now = fresh_q ? refill_after : refill_after_q;
+
+  always_comb begin
+    unique case (state_q)
+      EV_CLASSIFY: finishing = !vt_valid && !pace_check && (backlog != BACKLOG_EMPTY);
+      EV_LIST:     finishing = rel_valid && rel_ready;
+      EV_EMPTY:    finishing = phase_0;
+      EV_PUSH:     finishing = flows_ready;
+      EV_WRITE:    finishing = phase_0 && (record_q.phase != TENANT_INACTIVE) && becomes_head;
+      EV_ACT_WAIT: finishing = rel_valid && rel_ready;
+      EV_ACT_PUSH: finishing = tenants_valid && tenants_ready;
+      default:     finishing = 1'b0;
+    endcase
+  end
+
+  assign hold_fill = finishing && held_q;
+  assign hold_void = !refill_now;
+  assign head_valid = (state_q == EV_WRITE) && phase_0 && becomes_head;
+  assign note_valid = (state_q == EV_EMPTY) && phase_0 && freeing_q;
 
   // --------------------------------------------------------------------------
   // Job view
   // --------------------------------------------------------------------------
-  assign busy         = state_q != EV_IDLE;
-  assign tenant       = tenant_q;
-  assign job_time     = job_time_q;
-  assign settled      = settled_q;
-  assign heavy        = !settled_q || heavy_q;
-  assign listed       = settled_q && (record_q.phase == TENANT_LISTED);
-  assign cls          = record_q.cls;
-  assign state        = state_q;
-  assign kind         = event_kind_q;
-  assign lookup       = (state_q == EV_RECORD) && lookup_rsp_valid && !release_job_q;
+  assign busy = state_q != EV_IDLE;
+  assign tenant = tenant_q;
+  assign job_time = job_time_q;
+  assign known        = busy && (state_q != EV_LOOKUP) && (state_q != EV_RECORD) &&
+      (state_q != EV_RESERVE);
+  assign pace = pace_check;
+
+  // A decision may take a listed tenant while a light job on it is in
+  // flight. Its refill then waits until the job's flow tag has left for the
+  // tag unit and its flow is pushed, because the event is older.
+  assign listed = settled_q && (record_q.phase == TENANT_LISTED);
+  assign tag_pending = listed && (state_q == EV_CLASSIFY);
+  assign push_pending = listed && ((state_q == EV_CLASSIFY) || (state_q == EV_TAG) ||
+      (state_q == EV_WRITE) || (state_q == EV_PUSH));
+  assign settled = settled_q;
+  assign heavy = !settled_q || heavy_q;
+  assign cls = record_q.cls;
+  assign state = state_q;
+  assign kind = event_kind_q;
+  assign lookup = (state_q == EV_RECORD) && lookup_rsp_valid && !release_job_q;
 
   always_comb begin
     wait_reason = LANE_RUN;
@@ -332,9 +370,9 @@ module nmt_sched_events
         if (order_hold) wait_reason = LANE_ORDER;
         else if (!rel_ready) wait_reason = LANE_PORT;
       end
-      EV_POST: begin
+      EV_RESERVE: begin
         if (order_hold) wait_reason = LANE_ORDER;
-        else if (!refill_ready) wait_reason = LANE_PORT;
+        else if (!hold_ready) wait_reason = LANE_PORT;
       end
       EV_ACT_PUSH: begin
         if (order_hold) wait_reason = LANE_ORDER;
@@ -353,11 +391,17 @@ module nmt_sched_events
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state_q        <= EV_IDLE;
+      held_q         <= 1'b0;
       fresh_q        <= 1'b0;
       settled_q      <= 1'b0;
       request_done_q <= 1'b0;
     end else begin
       fresh_q <= 1'b0;
+      if (hold_valid && hold_ready) begin
+        held_q <= 1'b1;
+      end else if (hold_fill) begin
+        held_q <= 1'b0;
+      end
       unique case (state_q)
         EV_IDLE: begin
           settled_q <= 1'b0;
@@ -374,6 +418,12 @@ module nmt_sched_events
 
         EV_RECORD: begin
           if (lookup_rsp_valid) begin
+            state_q <= post_grant ? EV_RESERVE : EV_TENANT;
+          end
+        end
+
+        EV_RESERVE: begin
+          if (hold_valid && hold_ready) begin
             state_q <= EV_TENANT;
           end
         end
@@ -432,7 +482,7 @@ module nmt_sched_events
 
         EV_LIST: begin
           if (rel_valid && rel_ready) begin
-            state_q <= refill_after_q ? EV_POST : EV_IDLE;
+            state_q <= EV_IDLE;
           end
         end
 
@@ -459,19 +509,13 @@ module nmt_sched_events
 
         EV_EMPTY: begin
           if (phase_0) begin
-            state_q <= refill_after_q ? EV_POST : EV_IDLE;
+            state_q <= EV_IDLE;
           end
         end
 
         EV_PUSH: begin
           if (flows_ready) begin
-            state_q <= refill_after_q ? EV_POST : EV_WRITE_BACK;
-          end
-        end
-
-        EV_POST: begin
-          if (refill_valid && refill_ready) begin
-            state_q <= write_back_q ? EV_WRITE_BACK : EV_IDLE;
+            state_q <= EV_WRITE_BACK;
           end
         end
 
@@ -527,7 +571,6 @@ module nmt_sched_events
       event_kind_q   <= event_job.kind;
       refill_after_q <= 1'b0;
       heavy_q        <= 1'b1;
-      write_back_q   <= 1'b0;
     end
     if (take_release) begin
       release_job_q  <= 1'b1;
@@ -537,7 +580,6 @@ module nmt_sched_events
       event_kind_q   <= EVENT_NEW;
       refill_after_q <= 1'b0;
       heavy_q        <= 1'b1;
-      write_back_q   <= 1'b0;
     end
     if (time_load && release_job_q) begin
       job_now_q <= time_loaded;
@@ -579,7 +621,7 @@ module nmt_sched_events
         if (fresh_q) begin
           record_q       <= table_rd_data;
           refill_after_q <= refill_after;
-          heavy_q        <= (table_rd_data.phase == TENANT_INACTIVE) || refill_after || pace_check;
+          heavy_q        <= (table_rd_data.phase == TENANT_INACTIVE) || pace_check;
           if ((tags_q.inv_rate == '0) && (backlog == BACKLOG_NEW) && !release_job_q &&
               (tags_q.next_release < now_release)) begin
             tags_q.next_release <= now_release;
@@ -611,7 +653,6 @@ module nmt_sched_events
       EV_PUSH: begin
         if (flows_ready) begin
           record_q.flow_count <= record_q.flow_count + flow_count_t'(1);
-          write_back_q        <= 1'b1;
         end
       end
 

@@ -127,7 +127,7 @@ package nmt_sched_pkg;
   // --------------------------------------------------------------------------
   // A refill started by a decision carries the granted head for the V_t
   // charge and the deferral test.
-  localparam int unsigned REFILL_DEPTH = 4;
+  localparam int unsigned REFILL_DEPTH = 8;
 
   typedef struct packed {
     tenant_id_t  tenant;
@@ -187,6 +187,7 @@ package nmt_sched_pkg;
     EV_IDLE,
     EV_LOOKUP,
     EV_RECORD,
+    EV_RESERVE,
     EV_TENANT,
     EV_CLASSIFY,
     EV_TAG,
@@ -197,7 +198,6 @@ package nmt_sched_pkg;
     EV_WRITE,
     EV_EMPTY,
     EV_PUSH,
-    EV_POST,
     EV_ACT_TAG,
     EV_ACT_FILL,
     EV_ACT_WAIT,

@@ -23,6 +23,20 @@ module nmt_sched_refill
     input  refill_request_t post,
     output logic            post_room,
 
+    // Entries that the event lane holds in logical order for a post-grant
+    // event, and fills once it knows whether the tenant refills. A void
+    // entry is freed without a result.
+    input  logic            hold_valid,
+    input  refill_request_t hold,
+    output logic            hold_ready,
+    input  logic            hold_fill,
+    input  logic            hold_void,
+
+    // Event lane job on a listed tenant whose flow tag or push is still due
+    input tenant_id_t lane_tenant,
+    input logic       lane_tag_pending,
+    input logic       lane_push_pending,
+
     // Tenants with a refill in flight
     input  tenant_id_t probe_tenant[PROBES],
     output logic       probe_busy  [PROBES],
@@ -106,6 +120,8 @@ module nmt_sched_refill
   logic                          filled_q        [DEPTH];
   logic                          key_valid_q     [DEPTH];
   logic                          bucket_pending_q[DEPTH];
+  logic                          void_q          [DEPTH];
+  ptr_t                          held_q;
   logic                          bucket_wait_q   [DEPTH];
   grant_release_t                bucket_release_q[DEPTH];
   ptr_t                          bucket_index;
@@ -121,10 +137,13 @@ module nmt_sched_refill
   logic                          free_head;
   logic                          allocate;
   logic                          fill;
+  logic                          hold_take;
 
-  assign post_room = count_q < COUNT_W'(DEPTH);
-  assign allocate  = (reserve_valid || (post_valid && !post_fill)) && post_room;
-  assign fill      = post_valid && post_fill;
+  assign post_room  = count_q < COUNT_W'(DEPTH);
+  assign hold_ready = post_room && !reserve_valid && !(post_valid && !post_fill);
+  assign hold_take  = hold_valid && hold_ready;
+  assign allocate   = (reserve_valid || (post_valid && !post_fill) || hold_take) && post_room;
+  assign fill       = post_valid && post_fill;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -140,14 +159,25 @@ module nmt_sched_refill
         filled_q[index]         <= 1'b0;
         key_valid_q[index]      <= 1'b0;
         bucket_pending_q[index] <= 1'b0;
+        void_q[index]           <= 1'b0;
       end
     end else begin
       if (allocate) begin
         valid_q[tail_q]          <= 1'b1;
-        filled_q[tail_q]         <= !reserve_valid;
+        filled_q[tail_q]         <= !reserve_valid && !hold_take;
         bucket_pending_q[tail_q] <= reserve_valid;
         key_valid_q[tail_q]      <= 1'b0;
+        void_q[tail_q]           <= 1'b0;
         tail_q                   <= next_ptr(tail_q);
+      end
+
+      if (hold_take) begin
+        held_q <= tail_q;
+      end
+
+      if (hold_fill) begin
+        filled_q[held_q] <= 1'b1;
+        void_q[held_q]   <= hold_void;
       end
 
       if (reserve_valid) begin
@@ -183,7 +213,7 @@ module nmt_sched_refill
 
   always_ff @(posedge clk) begin
     if (allocate) begin
-      entry_q[tail_q] <= post;
+      entry_q[tail_q] <= hold_take ? hold : post;
       if (reserve_valid) begin
         entry_q[tail_q].start    <= reserve_start;
         entry_q[tail_q].decision <= 1'b1;
@@ -218,7 +248,7 @@ module nmt_sched_refill
     always_comb begin
       probe_busy[probe] = 1'b0;
       for (int unsigned index = 0; index < DEPTH; index++) begin
-        if (valid_q[index] && filled_q[index] &&
+        if (valid_q[index] && filled_q[index] && !void_q[index] &&
             (entry_q[index].tenant == probe_tenant[probe])) begin
           probe_busy[probe] = 1'b1;
         end
@@ -227,7 +257,7 @@ module nmt_sched_refill
   end
 
   assign late_due = entry_q[head_q].start + cycle_t'(N_REF);
-  assign late     = valid_q[head_q] && cycle_le(late_due, now);
+  assign late = valid_q[head_q] && !(filled_q[head_q] && void_q[head_q]) && cycle_le(late_due, now);
 
   // --------------------------------------------------------------------------
   // Head entry steps
@@ -241,7 +271,8 @@ module nmt_sched_refill
     RF_READ,
     RF_RECORD,
     RF_HEAD,
-    RF_POST
+    RF_POST,
+    RF_VOID
   } refill_state_e;
 
   refill_state_e  state_q;
@@ -289,8 +320,9 @@ module nmt_sched_refill
   logic issue_request;
 
   assign clamp_request = state_q == RF_CLAMP;
-  assign issue_request = (unissued_q != '0) && filled_q[issue_q] && !clamp_request;
-  assign issue_take    = issue_request && vt_req_ready;
+  assign issue_request = (unissued_q != '0) && filled_q[issue_q] && !clamp_request &&
+      !(lane_tag_pending && (entry_q[issue_q].tenant == lane_tenant));
+  assign issue_take = issue_request && vt_req_ready;
 
   always_comb begin
     vt_req_valid  = clamp_request || issue_request;
@@ -317,7 +349,8 @@ module nmt_sched_refill
     list_req_entry  = found_q;
     list_req_key    = vtime_key;
     if (state_q == RF_DEQ) begin
-      list_req_valid = key_valid_q[head_q];
+      list_req_valid = key_valid_q[head_q] &&
+          !(lane_push_pending && (entry_q[head_q].tenant == lane_tenant));
     end
     if (state_q == RF_RETURN) begin
       list_req_valid = 1'b1;
@@ -344,7 +377,7 @@ module nmt_sched_refill
   end
 
   assign result_valid = (state_q == RF_POST) && !bucket_pending_q[head_q];
-  assign free_head = result_valid && result_done;
+  assign free_head = (result_valid && result_done) || ((state_q == RF_VOID) && key_valid_q[head_q]);
 
   assign deferral_taken = (state_q == RF_ANSWER) && list_rsp_valid && deferral;
 
@@ -361,7 +394,15 @@ module nmt_sched_refill
       unique case (state_q)
         RF_IDLE: begin
           if (valid_q[head_q] && filled_q[head_q]) begin
-            state_q <= RF_DEQ;
+            state_q <= void_q[head_q] ? RF_VOID : RF_DEQ;
+          end
+        end
+
+        // A void entry still takes its V_t read, so it waits for the answer
+        // to keep the answers in entry order.
+        RF_VOID: begin
+          if (key_valid_q[head_q]) begin
+            state_q <= RF_IDLE;
           end
         end
 
