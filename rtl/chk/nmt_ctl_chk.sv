@@ -186,20 +186,13 @@ module nmt_ctl_chk
 
   a_apply_ok :
   assert property (@(posedge clk) disable iff (!rst_n)
-      apply_valid |-> (result.status == CMD_OK) &&
-      !(apply_op inside {CMD_NOP, CMD_MOVE_FLOW}))
-  else $error("effect of a refused or unbuilt command");
+      apply_valid |-> (result.status == CMD_OK) && (apply_op != CMD_NOP))
+  else $error("effect of a refused command or a NOP");
 
   a_apply_result :
   assert property (@(posedge clk) disable iff (!rst_n)
       apply_valid && !apply_hold && (apply_op != CMD_FLUSH_TENANT) |-> result_valid)
   else $error("effect without its result");
-
-  a_built_or_refused :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      result_valid && (result.status == CMD_OK) |->
-      !(result.opcode inside {CMD_MOVE_FLOW}))
-  else $error("unbuilt command completed with CMD_OK");
 
   // The weight is the smallest w with w x w^-1 at least 2^32.
   a_weight_exact :

@@ -141,6 +141,7 @@ module nmt_ctl
         traits.flow_added = 1'b1;
       end
       CMD_MOVE_FLOW: begin
+        traits.built      = 1'b1;
         traits.flow       = 1'b1;
         traits.tenant     = 1'b1;
         traits.configured = 1'b1;
@@ -371,10 +372,17 @@ module nmt_ctl
 
   assign flow_read = (age == AGE_W'(AGE_READ_FLOW));
   assign flow_read_addr = FLOW_ADDR_W'(ids.flow);
-  assign tenant_read = (age == AGE_W'(AGE_READ_TENANT));
-  assign tenant_read_addr = names_flow(
-      opcode
-  ) ? TENANT_ADDR_W'(flow_read_data.tenant) : TENANT_ADDR_W'(ids.tenant);
+  // A move reads its old tenant one cycle after the new one.
+  assign tenant_read = (age == AGE_W'(AGE_READ_TENANT)) ||
+      ((age == AGE_W'(AGE_TENANT_DATA)) && (opcode == CMD_MOVE_FLOW));
+  always_comb begin
+    tenant_read_addr = TENANT_ADDR_W'(ids.tenant);
+    if (age == AGE_W'(AGE_TENANT_DATA)) begin
+      tenant_read_addr = TENANT_ADDR_W'(flow_state.tenant);
+    end else if (names_flow(opcode)) begin
+      tenant_read_addr = TENANT_ADDR_W'(flow_read_data.tenant);
+    end
+  end
 
   // The walk owns the write ports until it ends, and no command starts
   // before then.
@@ -390,11 +398,26 @@ module nmt_ctl
       flow_write_data = note_entry;
     end
   end
-  assign tenant_write = walk_tenant || effect_tenant;
-  assign tenant_write_addr = !walk_done ? TENANT_ADDR_W'(walk_index) : names_flow(
-      opcode
-  ) ? TENANT_ADDR_W'(flow_state.tenant) : TENANT_ADDR_W'(ids.tenant);
-  assign tenant_write_data = walk_done ? tenant_new : '0;
+  // A move writes its new tenant at the effect and its old one a cycle
+  // later, before the next command can read either.
+  logic                               move_tail_q;
+  logic           [TENANT_ADDR_W-1:0] move_from_q;
+  tenant_shadow_t                     move_from_new_q;
+
+  assign tenant_write = walk_tenant || effect_tenant || move_tail_q;
+  always_comb begin
+    tenant_write_addr = TENANT_ADDR_W'(ids.tenant);
+    tenant_write_data = tenant_new;
+    if (!walk_done) begin
+      tenant_write_addr = TENANT_ADDR_W'(walk_index);
+      tenant_write_data = '0;
+    end else if (move_tail_q) begin
+      tenant_write_addr = move_from_q;
+      tenant_write_data = move_from_new_q;
+    end else if (names_flow(opcode)) begin
+      tenant_write_addr = TENANT_ADDR_W'(flow_state.tenant);
+    end
+  end
 
   nmt_ram_1r1w #(
       .WIDTH($bits(flow_shadow_t)),
@@ -424,6 +447,7 @@ module nmt_ctl
 
   flow_shadow_t   flow_stored;
   tenant_shadow_t tenant_state;
+  tenant_shadow_t move_from_state;
 
   always_ff @(posedge clk) begin
     if (age == AGE_W'(AGE_READ_TENANT)) begin
@@ -431,6 +455,9 @@ module nmt_ctl
     end
     if (age == AGE_W'(AGE_TENANT_DATA)) begin
       tenant_state <= tenant_read_data;
+    end
+    if (age == AGE_W'(AGE_BASES)) begin
+      move_from_state <= tenant_read_data;
     end
   end
 
@@ -712,8 +739,8 @@ module nmt_ctl
   cmd_status_e status_final;
 
   assign status_final = fast ? (traits.defined ? CMD_OK : CMD_ERR_OPCODE) : status_q;
-  assign applies      = (status_final == CMD_OK) && traits.built && (opcode != CMD_NOP);
-  assign attempt      = effect_cycle && !stale;
+  assign applies = (status_final == CMD_OK) && traits.built && (opcode != CMD_NOP) && !own_move;
+  assign attempt = effect_cycle && !stale;
 
   // A flush takes effect at E and posts its result, with the time of E, once
   // the scheduler has walked the tenant's flows.
@@ -739,9 +766,14 @@ module nmt_ctl
   assign ctl.apply_valid = attempt && applies && !flush_wait_q;
   assign ctl.apply_op = opcode;
   assign ctl.apply_flow = ids.flow;
-  assign ctl.apply_tenant = names_flow(opcode) ? flow_state.tenant : ids.tenant;
+  assign ctl.apply_tenant = (names_flow(
+      opcode
+  ) || (opcode == CMD_MOVE_FLOW)) ? flow_state.tenant : ids.tenant;
   assign ctl.apply_class = ids.cls[CLASS_ID_W-1:0];
-  assign ctl.apply_inv_weight = args[ARG_INV_WEIGHT];
+
+  // A move has no weight argument, so its new tenant goes in the weight field.
+  assign ctl.apply_inv_weight = (opcode == CMD_MOVE_FLOW) ? inv_weight_t'(ids.tenant) :
+      args[ARG_INV_WEIGHT];
   assign ctl.apply_sigma = args[ARG_SIGMA];
   assign ctl.apply_rate = rate;
   assign ctl.apply_inv_rate = inv_rate;
@@ -752,7 +784,8 @@ module nmt_ctl
   // A removed flow is held as pending until the scheduler reports it free,
   // because only the scheduler knows whether it was in service or waiting.
   assign effect_flow = complete && applies &&
-      ((opcode == CMD_ADD_FLOW) || (opcode == CMD_REMOVE_FLOW) || (opcode == CMD_SET_FLOW_WEIGHT));
+      ((opcode == CMD_ADD_FLOW) || (opcode == CMD_REMOVE_FLOW) ||
+       (opcode == CMD_SET_FLOW_WEIGHT) || (opcode == CMD_MOVE_FLOW));
   assign effect_tenant = complete && applies && (opcode != CMD_SET_FLOW_RATE) &&
       (opcode != CMD_SET_TENANT_RATE);
   assign effect_class = complete && applies &&
@@ -768,6 +801,7 @@ module nmt_ctl
         flow_new.weight = recip_weight;
       end
       CMD_REMOVE_FLOW: flow_new.removal_pending = 1'b1;
+      CMD_MOVE_FLOW:   flow_new.tenant = ids.tenant;
       default:         flow_new.weight = recip_weight;
     endcase
 
@@ -787,6 +821,10 @@ module nmt_ctl
         tenant_new.flow_count = tenant_state.flow_count - FLOW_COUNT_W'(1);
         tenant_new.flow_sum   = tenant_sum_after;
       end
+      CMD_MOVE_FLOW: begin
+        tenant_new.flow_count = tenant_state.flow_count + FLOW_COUNT_W'(1);
+        tenant_new.flow_sum   = tenant_sum_after;
+      end
       CMD_SET_TENANT_WEIGHT: tenant_new.weight = recip_weight;
       CMD_FLUSH_TENANT: begin
         tenant_new.flow_count = '0;
@@ -794,6 +832,21 @@ module nmt_ctl
       end
       default:               tenant_new.flow_sum = tenant_sum_after;
     endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      move_tail_q <= 1'b0;
+    end else begin
+      move_tail_q <= complete && applies && (opcode == CMD_MOVE_FLOW);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    move_from_q                <= TENANT_ADDR_W'(flow_state.tenant);
+    move_from_new_q            <= move_from_state;
+    move_from_new_q.flow_count <= move_from_state.flow_count - FLOW_COUNT_W'(1);
+    move_from_new_q.flow_sum   <= move_from_state.flow_sum - WEIGHT_SUM_W'(flow_state.weight);
   end
 
   // A tenant that changes class leaves its weight behind in the old class.

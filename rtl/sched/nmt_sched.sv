@@ -252,7 +252,8 @@ module nmt_sched
   localparam int unsigned PROBE_OUTCOME = 1;
   localparam int unsigned PROBE_EVENT = 2;
   localparam int unsigned PROBE_RELEASE = 3;
-  localparam int unsigned PROBES = 4;
+  localparam int unsigned PROBE_MOVE = 4;
+  localparam int unsigned PROBES = 5;
 
   logic            take_decision;
   logic            refill_post;
@@ -299,6 +300,7 @@ module nmt_sched
   assign probe_tenant[PROBE_OUTCOME] = outcome_head.tenant;
   assign probe_tenant[PROBE_EVENT]   = (state_q == SQ_EV_TENANT) ? tenant_q : held_tenant_q;
   assign probe_tenant[PROBE_RELEASE] = tenant_id_t'(rel.rel_id);
+  assign probe_tenant[PROBE_MOVE]    = tenant_id_t'(command_head.inv_weight);
 
   nmt_sched_refill #(
       .DEPTH (REFILL_DEPTH),
@@ -534,7 +536,8 @@ module nmt_sched
   assign pick_release = release_due && release_first;
   assign pick_event = event_due && event_first && !cycle_le(release_bound, evq.event_head.due);
 
-  assign command_blocked = dc_pending_q || probe_busy[PROBE_COMMAND] || (refill_late && cycle_le(
+  assign command_blocked = dc_pending_q || probe_busy[PROBE_COMMAND] ||
+      ((command_head.op == CMD_MOVE_FLOW) && probe_busy[PROBE_MOVE]) || (refill_late && cycle_le(
       refill_late_due, command_head.due
   ));
   assign outcome_blocked = probe_busy[PROBE_OUTCOME] || outcome_in_class;
@@ -741,6 +744,24 @@ module nmt_sched
   olist_entry_t cmd_tenants_entry;
   logic         cmd_vt_valid;
   key_t         cmd_vt_key;
+  vtime_op_e    cmd_vt_op;
+  tenant_id_t   cmd_vt_parent_new;
+  tag_t         cmd_vt_tag;
+  len_t         cmd_vt_len;
+  inv_weight_t  cmd_vt_inv_weight;
+  logic         cmd_vt_wait;
+  logic         cmd_tenant_en;
+  tenant_id_t   cmd_write_tenant;
+  tenant_id_t   cmd_link_tenant;
+  logic         cmd_place;
+  logic         cmd_join;
+  class_id_t    cmd_tenants_parent;
+  vtime_level_e cmd_vt_level;
+  tenant_id_t   cmd_vt_parent;
+  tenant_id_t   move_tenant;
+
+  // A move carries its new tenant in the weight field, which it does not use.
+  assign move_tenant = tenant_id_t'(cmd_inv_weight_q);
 
   nmt_sched_requests #(
       .NUM_TENANTS(NUM_TENANTS)
@@ -828,6 +849,18 @@ module nmt_sched
       .cmd_tenants_entry (cmd_tenants_entry),
       .cmd_vt_valid      (cmd_vt_valid),
       .cmd_vt_key        (cmd_vt_key),
+      .cmd_vt_op         (cmd_vt_op),
+      .cmd_vt_level      (cmd_vt_level),
+      .cmd_vt_parent     (cmd_vt_parent),
+      .cmd_tenants_parent(cmd_tenants_parent),
+      .cmd_vt_parent_new (cmd_vt_parent_new),
+      .cmd_vt_tag        (cmd_vt_tag),
+      .cmd_vt_len        (cmd_vt_len),
+      .cmd_vt_inv_weight (cmd_vt_inv_weight),
+      .cmd_vt_wait       (cmd_vt_wait),
+      .cmd_tenant_en     (cmd_tenant_en),
+      .cmd_write_tenant  (cmd_write_tenant),
+      .cmd_link_tenant   (cmd_link_tenant),
       .table_rd_en       (table_rd_en),
       .table_rd_addr     (table_rd_addr),
       .seq_vt_valid      (seq_vt_valid),
@@ -889,6 +922,8 @@ module nmt_sched
       .cmd_tenant       (tenant_q),
       .cmd_inv_weight   (cmd_inv_weight_q),
       .cmd_pace         (cmd_pace_q),
+      .move_tenant      (move_tenant),
+      .cmd_class        (cmd_class_q),
       .tenant_vtime     (tags_q.finish),
       .record           (record_q),
       .read_valid       (cmd_read_valid),
@@ -901,12 +936,15 @@ module nmt_sched
       .write_flow       (cmd_write_flow),
       .write_status_en  (cmd_status_en),
       .write_status     (cmd_write_status),
+      .write_tenant_en  (cmd_tenant_en),
+      .write_tenant     (cmd_write_tenant),
       .write_tags_en    (cmd_write_tags_en),
       .write_tags       (cmd_write_tags),
       .link_valid       (cmd_link_valid),
       .link_ready       (ft_cmd.link_ready),
       .link_op          (cmd_link_op),
       .link_flow        (cmd_link_flow),
+      .link_tenant      (cmd_link_tenant),
       .link_rsp_valid   (ft_cmd.link_rsp_valid),
       .link_rsp_op      (ft_cmd.link_rsp_op),
       .link_rsp_head    (ft_cmd.link_rsp_head),
@@ -925,18 +963,32 @@ module nmt_sched
       .tenants_valid    (cmd_tenants_valid),
       .tenants_ready    (tenants.dec_ready),
       .tenants_op       (cmd_tenants_op),
+      .tenants_parent   (cmd_tenants_parent),
       .tenants_entry    (cmd_tenants_entry),
       .tenants_rsp_valid(tenants.rsp_valid),
       .tenants_rsp_op   (tenants.rsp_op),
       .vt_valid         (cmd_vt_valid),
       .vt_ready         (vt.req_ready),
+      .vt_op            (cmd_vt_op),
+      .vt_level         (cmd_vt_level),
+      .vt_parent        (cmd_vt_parent),
+      .vt_parent_new    (cmd_vt_parent_new),
       .vt_key           (cmd_vt_key),
+      .vt_tag           (cmd_vt_tag),
+      .vt_len           (cmd_vt_len),
+      .vt_inv_weight    (cmd_vt_inv_weight),
+      .vt_wait          (cmd_vt_wait),
+      .vt_rsp_valid     (vtime_waited),
+      .vt_rsp_start     (vt.rsp_start),
+      .vt_rsp_finish    (vt.rsp_finish),
       .busy             (cmd_busy),
       .done             (cmd_done),
       .class_leave      (cmd_leave),
+      .class_join       (cmd_join),
       .record_load      (cmd_record_load),
       .record_out       (cmd_record),
       .head_load        (cmd_head_load),
+      .place            (cmd_place),
       .event_note_valid (init_done && (state_q == SQ_EV_IDLE) && phase_0 && freeing_q),
       .event_note_flow  (flow_q),
       .note_valid       (ctl.note_valid),
@@ -1006,6 +1058,10 @@ module nmt_sched
       .vtime_waited     (vtime_waited),
       .cmd_done         (cmd_done),
       .cmd_leave        (cmd_leave),
+      .cmd_place        (cmd_place),
+      .cmd_join         (cmd_join),
+      .cmd_class_q      (cmd_class_q),
+      .move_tenant      (move_tenant),
       .state_q          (state_q),
       .request_done_q   (request_done_q),
       .result_job_q     (result_job_q),
@@ -1088,9 +1144,13 @@ module nmt_sched
         if (vtime_waited) begin
           tags_q.finish <= vt.rsp_start;
           if (cmd_op_q == CMD_CFG_TENANT) begin
-            record_q.inv_weight <= cmd_inv_weight_q;
-            record_q.sigma      <= cmd_sigma_q;
-            record_q.shaped     <= cmd_rate_q != '0;
+            // A class change keeps the old weight for its rebase, which sets
+            // the new one.
+            if (!record_q.configured || (record_q.cls == cmd_class_q)) begin
+              record_q.inv_weight <= cmd_inv_weight_q;
+            end
+            record_q.sigma  <= cmd_sigma_q;
+            record_q.shaped <= cmd_rate_q != '0;
             if (!record_q.configured) begin
               record_q.configured <= 1'b1;
               record_q.phase      <= TENANT_INACTIVE;
@@ -1112,6 +1172,12 @@ module nmt_sched
         end
         if (cmd_head_load) begin
           head_len_q[tenant_addr_t'(tenant_q)] <= cmd_record.head_len;
+        end
+        if (cmd_place) begin
+          job_kind_q     <= JOB_RELEASE;
+          event_q.flags  <= '0;
+          event_kind_q   <= EVENT_NEW;
+          refill_after_q <= 1'b0;
         end
       end
 
@@ -1290,8 +1356,8 @@ module nmt_sched
   logic deferral_taken;
   logic class_result;
 
-  assign configure_same_class = !(state_q == SQ_CMD_VTIME && cmd_op_q == CMD_CFG_TENANT &&
-      vtime_waited && record_q.configured && cmd_class_q != record_q.cls);
+  assign configure_same_class = !(state_q == SQ_CMD_RUN && cmd_done &&
+      cmd_op_q == CMD_CFG_TENANT && cmd_class_q != cmd_record.cls);
   assign deferral_taken = refill_deferral;
   assign class_result = tenants_done;
   assign grant = evq.grant_push;

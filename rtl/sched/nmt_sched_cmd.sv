@@ -7,10 +7,9 @@ module nmt_sched_cmd
   import nmt_flowtab_pkg::flow_tags_t;
   import nmt_flowtab_pkg::flow_link_t;
   import nmt_flowtab_pkg::link_op_e;
+  import nmt_flowtab_pkg::LINK_ADD;
   import nmt_flowtab_pkg::LINK_REMOVE;
-  import nmt_flowtab_pkg::LINK_READ_TENANT;
-  import nmt_flowtab_pkg::LINK_READ_NEXT;
-  import nmt_flowtab_pkg::LINK_CLEAR;
+  import nmt_vtime_pkg::*;
   import nmt_sched_pkg::*;
 #(
     parameter int unsigned NOTE_DEPTH = 4
@@ -26,6 +25,8 @@ module nmt_sched_cmd
     input tenant_id_t  cmd_tenant,
     input inv_weight_t cmd_inv_weight,
     input inv_rate_t   cmd_pace,
+    input tenant_id_t  move_tenant,
+    input class_id_t   cmd_class,
     input tag_t        tenant_vtime,
     input tenant_rec_t record,
 
@@ -40,12 +41,15 @@ module nmt_sched_cmd
     output flow_id_t     write_flow,
     output logic         write_status_en,
     output flow_status_t write_status,
+    output logic         write_tenant_en,
+    output tenant_id_t   write_tenant,
     output logic         write_tags_en,
     output flow_tags_t   write_tags,
     output logic         link_valid,
     input  logic         link_ready,
     output link_op_e     link_op,
     output flow_id_t     link_flow,
+    output tenant_id_t   link_tenant,
     input  logic         link_rsp_valid,
     input  link_op_e     link_rsp_op,
     input  flow_link_t   link_rsp_head,
@@ -68,22 +72,36 @@ module nmt_sched_cmd
     output logic         tenants_valid,
     input  logic         tenants_ready,
     output olist_op_e    tenants_op,
+    output class_id_t    tenants_parent,
     output olist_entry_t tenants_entry,
     input  logic         tenants_rsp_valid,
     input  olist_op_e    tenants_rsp_op,
 
-    // Clamp of V_t after a new head is chosen
-    output logic vt_valid,
-    input  logic vt_ready,
-    output key_t vt_key,
+    // Clamp of V_t after a new head is chosen, and the rebase of a move
+    output logic         vt_valid,
+    input  logic         vt_ready,
+    output vtime_op_e    vt_op,
+    output vtime_level_e vt_level,
+    output tenant_id_t   vt_parent,
+    output tenant_id_t   vt_parent_new,
+    output key_t         vt_key,
+    output tag_t         vt_tag,
+    output len_t         vt_len,
+    output inv_weight_t  vt_inv_weight,
+    output logic         vt_wait,
+    input  logic         vt_rsp_valid,
+    input  tag_t         vt_rsp_start,
+    input  tag_t         vt_rsp_finish,
 
     // Job end and tenant record changes, and effects still in hand
     output logic        busy,
     output logic        done,
     output logic        class_leave,
+    output logic        class_join,
     output logic        record_load,
     output tenant_rec_t record_out,
     output logic        head_load,
+    output logic        place,
 
     // Flows made free, from commands and from the event path
     input  logic     event_note_valid,
@@ -118,18 +136,14 @@ module nmt_sched_cmd
     CS_TENANT_EXTRACT,
     CS_TENANT_EXTRACT_WAIT,
     CS_TENANT_PUSH,
+    CS_REBASE,
+    CS_REBASE_WAIT,
+    CS_CLASS_REBASE,
+    CS_CLASS_REBASE_WAIT,
     CS_FLOW_WRITE,
     CS_LINK,
-    CS_WALK_START,
-    CS_WALK_HEAD,
-    CS_WALK_READ,
-    CS_WALK_READ_WAIT,
-    CS_WALK_EXTRACT,
-    CS_WALK_EXTRACT_WAIT,
-    CS_WALK_WRITE,
-    CS_WALK_TENANT,
-    CS_WALK_TENANT_WAIT,
-    CS_WALK_CLEAR,
+    CS_LINK_ADD,
+    CS_FLUSH,
     CS_DONE
   } cmd_state_e;
 
@@ -145,10 +159,7 @@ module nmt_sched_cmd
   tag_t         tenant_start_q;
   tag_t         tenant_finish_q;
   tag_t         flow_finish_q;
-  flow_id_t     walk_flow_q;
-  flow_link_t   walk_next_q;
-  flow_status_t walk_status_q;
-  logic         walk_linked_q;
+  tag_t         rebased_q;
 
   // --------------------------------------------------------------------------
   // Flow state of the command
@@ -159,15 +170,34 @@ module nmt_sched_cmd
   logic         tenant_listed;
   logic         rekey_flow;
   logic         rekey_tenant;
+  logic         leaving;
+  logic         moving;
+  logic         move_now;
+  logic         class_change;
+  logic         retag_only;
 
   assign flow_listed = (flow_status_q.state == FS_LISTED) || (flow_status_q.state == FS_PARKED);
   assign flow_head = flow_status_q.state == FS_HEAD;
   assign flow_busy = (flow_status_q.state == FS_IN_SERVICE) || (flow_status_q.state == FS_WAITING);
   assign tenant_listed = record_q.phase == TENANT_LISTED;
 
+  // A move takes the flow out of its tenant as a remove does. An idle,
+  // listed or head flow is rebased at E, before a withdrawal can clamp the
+  // old V_t. A flow in service or waiting changes its links at E and keeps
+  // its record tenant, with the new one noted for its post-grant event or
+  // release.
+  assign moving = cmd_op == CMD_MOVE_FLOW;
+  assign leaving = (cmd_op == CMD_REMOVE_FLOW) || moving;
+  assign move_now = moving && !flow_busy;
+
+  // A configured tenant that changes class is rebased against V_c of the two
+  // classes, and a listed one moves to the new class list.
+  assign class_change = (cmd_op == CMD_CFG_TENANT) && (record_q.cls != cmd_class);
+  assign retag_only = (cmd_op == CMD_SET_TENANT_WEIGHT) || class_change;
+
   assign rekey_flow = (cmd_op == CMD_SET_FLOW_WEIGHT) && flow_listed;
   assign rekey_tenant = tenant_listed &&
-      ((cmd_op == CMD_SET_TENANT_WEIGHT) || ((cmd_op == CMD_REMOVE_FLOW) && flow_head));
+      ((cmd_op == CMD_SET_TENANT_WEIGHT) || (leaving && flow_head));
 
   // --------------------------------------------------------------------------
   // Tag products
@@ -203,6 +233,64 @@ module nmt_sched_cmd
   assign deq_answer     = flows_rsp_valid && (flows_rsp_op == OL_DEQ) && flows_rsp_tagged;
   assign tenants_answer = tenants_rsp_valid && (tenants_rsp_op == OL_EXTRACT);
 
+  // --------------------------------------------------------------------------
+  // Flush walk
+  // --------------------------------------------------------------------------
+  logic         flush_read_valid;
+  flow_id_t     flush_read_flow;
+  logic         flush_write_valid;
+  flow_id_t     flush_write_flow;
+  flow_status_t flush_write_status;
+  logic         flush_link_valid;
+  link_op_e     flush_link_op;
+  flow_id_t     flush_link_flow;
+  logic         flush_flows_valid;
+  flow_id_t     flush_flows_flow;
+  logic         flush_tenants_valid;
+  logic         flush_note_valid;
+  flow_id_t     flush_note_flow;
+  logic         flush_note_free;
+  logic         flush_clear;
+  logic         flush_leave;
+  logic         flush_done;
+
+  nmt_sched_cmd_flush u_flush (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .start          (active && (state_q == CS_IDLE) && (cmd_op == CMD_FLUSH_TENANT)),
+      .phase_1        (phase_1),
+      .tenant_listed  (tenant_listed),
+      .read_valid     (flush_read_valid),
+      .read_flow      (flush_read_flow),
+      .read_rsp_valid (read_rsp_valid),
+      .read_rsp_status(read_rsp_status),
+      .write_valid    (flush_write_valid),
+      .write_flow     (flush_write_flow),
+      .write_status   (flush_write_status),
+      .link_valid     (flush_link_valid),
+      .link_ready     (link_ready),
+      .link_op        (flush_link_op),
+      .link_flow      (flush_link_flow),
+      .link_rsp_valid (link_rsp_valid),
+      .link_rsp_op    (link_rsp_op),
+      .link_rsp_head  (link_rsp_head),
+      .link_rsp_next  (link_rsp_next),
+      .flows_valid    (flush_flows_valid),
+      .flows_ready    (flows_ready),
+      .flows_flow     (flush_flows_flow),
+      .flows_answer   (flows_answer && (state_q == CS_FLUSH)),
+      .tenants_valid  (flush_tenants_valid),
+      .tenants_ready  (tenants_ready),
+      .tenants_answer (tenants_answer),
+      .note_room      (note_room),
+      .note_valid     (flush_note_valid),
+      .note_flow      (flush_note_flow),
+      .note_free      (flush_note_free),
+      .clear_tenant   (flush_clear),
+      .class_leave    (flush_leave),
+      .done           (flush_done)
+  );
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state_q <= CS_IDLE;
@@ -212,7 +300,8 @@ module nmt_sched_cmd
           if (active) begin
             unique case (cmd_op)
               CMD_SET_TENANT_WEIGHT: state_q <= CS_TENANT_PRODUCT;
-              CMD_FLUSH_TENANT:      state_q <= CS_WALK_START;
+              CMD_CFG_TENANT:        state_q <= CS_TENANT_PRODUCT;
+              CMD_FLUSH_TENANT:      state_q <= CS_FLUSH;
               default:               state_q <= CS_READ;
             endcase
           end
@@ -251,6 +340,7 @@ module nmt_sched_cmd
                   state_q <= CS_FLOW_WRITE;
                 end
               end
+              CMD_MOVE_FLOW:       state_q <= flow_busy ? CS_FLOW_WRITE : CS_REBASE;
               CMD_SET_FLOW_WEIGHT: state_q <= rekey_flow ? CS_FLOW_EXTRACT : CS_FLOW_WRITE;
               default:             state_q <= CS_FLOW_WRITE;
             endcase
@@ -315,7 +405,9 @@ module nmt_sched_cmd
         CS_TENANT_PRODUCT: state_q <= CS_TENANT_TAGS;
 
         CS_TENANT_TAGS: begin
-          if (rekey_tenant) begin
+          if (class_change) begin
+            state_q <= CS_CLASS_REBASE;
+          end else if (rekey_tenant) begin
             state_q <= CS_TENANT_EXTRACT;
           end else begin
             state_q <= (cmd_op == CMD_SET_TENANT_WEIGHT) ? CS_DONE : CS_FLOW_WRITE;
@@ -328,9 +420,21 @@ module nmt_sched_cmd
           end
         end
 
+        CS_CLASS_REBASE: begin
+          if (vt_ready) begin
+            state_q <= CS_CLASS_REBASE_WAIT;
+          end
+        end
+
+        CS_CLASS_REBASE_WAIT: begin
+          if (vt_rsp_valid) begin
+            state_q <= tenant_listed ? CS_TENANT_EXTRACT : CS_DONE;
+          end
+        end
+
         CS_TENANT_EXTRACT_WAIT: begin
           if (tenants_answer) begin
-            if ((cmd_op == CMD_SET_TENANT_WEIGHT) || head_found_q) begin
+            if (retag_only || head_found_q) begin
               state_q <= CS_TENANT_PUSH;
             end else begin
               state_q <= CS_FLOW_WRITE;
@@ -340,86 +444,48 @@ module nmt_sched_cmd
 
         CS_TENANT_PUSH: begin
           if (tenants_ready) begin
-            state_q <= (cmd_op == CMD_SET_TENANT_WEIGHT) ? CS_DONE : CS_FLOW_WRITE;
+            state_q <= retag_only ? CS_DONE : CS_FLOW_WRITE;
+          end
+        end
+
+        CS_REBASE: begin
+          if (vt_ready) begin
+            state_q <= CS_REBASE_WAIT;
+          end
+        end
+
+        CS_REBASE_WAIT: begin
+          if (vt_rsp_valid) begin
+            if (flow_listed) begin
+              state_q <= CS_FLOW_EXTRACT;
+            end else if (flow_head) begin
+              state_q <= CS_DEQ;
+            end else begin
+              state_q <= CS_FLOW_WRITE;
+            end
           end
         end
 
         CS_FLOW_WRITE: begin
           if (phase_1) begin
-            state_q <= (cmd_op == CMD_REMOVE_FLOW) ? CS_LINK : CS_DONE;
+            state_q <= leaving ? CS_LINK : CS_DONE;
           end
         end
 
         CS_LINK: begin
           if (link_ready) begin
+            state_q <= moving ? CS_LINK_ADD : CS_DONE;
+          end
+        end
+
+        CS_LINK_ADD: begin
+          if (link_ready) begin
             state_q <= CS_DONE;
           end
         end
 
-        // Flush: one link read and one record read per flow of the tenant,
-        // issued together
-        CS_WALK_START: begin
-          if (link_ready) begin
-            state_q <= CS_WALK_HEAD;
-          end
-        end
-
-        CS_WALK_HEAD: begin
-          if (link_rsp_valid && (link_rsp_op == LINK_READ_TENANT)) begin
-            state_q <= link_rsp_head.valid ? CS_WALK_READ : CS_WALK_TENANT;
-          end
-        end
-
-        CS_WALK_READ: begin
-          if (phase_1 && (walk_linked_q || link_ready)) begin
-            state_q <= CS_WALK_READ_WAIT;
-          end
-        end
-
-        CS_WALK_READ_WAIT: begin
-          if (read_rsp_valid) begin
-            if ((read_rsp_status.state == FS_LISTED) || (read_rsp_status.state == FS_PARKED)) begin
-              state_q <= CS_WALK_EXTRACT;
-            end else begin
-              state_q <= CS_WALK_WRITE;
-            end
-          end
-        end
-
-        CS_WALK_EXTRACT: begin
-          if (flows_ready) begin
-            state_q <= CS_WALK_EXTRACT_WAIT;
-          end
-        end
-
-        CS_WALK_EXTRACT_WAIT: begin
-          if (flows_answer) begin
-            state_q <= CS_WALK_WRITE;
-          end
-        end
-
-        CS_WALK_WRITE: begin
-          if (phase_1 && note_room) begin
-            state_q <= walk_next_q.valid ? CS_WALK_READ : CS_WALK_TENANT;
-          end
-        end
-
-        CS_WALK_TENANT: begin
-          if (!tenant_listed) begin
-            state_q <= CS_WALK_CLEAR;
-          end else if (tenants_ready) begin
-            state_q <= CS_WALK_TENANT_WAIT;
-          end
-        end
-
-        CS_WALK_TENANT_WAIT: begin
-          if (tenants_answer) begin
-            state_q <= CS_WALK_CLEAR;
-          end
-        end
-
-        CS_WALK_CLEAR: begin
-          if (link_ready) begin
+        CS_FLUSH: begin
+          if (flush_done) begin
             state_q <= CS_DONE;
           end
         end
@@ -450,7 +516,7 @@ module nmt_sched_cmd
       flow_finish_q <= flow_tags_q.start + tag_t'(flow_product_q);
     end
 
-    if (state_q == CS_FLOW_EXTRACT_WAIT && flows_answer && (cmd_op == CMD_REMOVE_FLOW)) begin
+    if (state_q == CS_FLOW_EXTRACT_WAIT && flows_answer && leaving) begin
       record_q.flow_count <= record_q.flow_count - flow_count_t'(1);
     end
 
@@ -475,51 +541,41 @@ module nmt_sched_cmd
       tenant_start_q <= record.finish - tag_t'(tenant_old_product_q);
       tenant_finish_q <= record.finish - tag_t'(tenant_old_product_q) +
           tag_t'(tenant_new_product_q);
-      if (cmd_op == CMD_REMOVE_FLOW) begin
+      if (leaving) begin
         record_q.head_valid <= head_found_q;
       end
     end
 
+    if (state_q == CS_CLASS_REBASE_WAIT && vt_rsp_valid) begin
+      tenant_start_q  <= vt_rsp_start;
+      tenant_finish_q <= vt_rsp_finish;
+      record_q.finish <= vt_rsp_start;
+    end
+
     if (state_q == CS_TENANT_EXTRACT_WAIT && tenants_answer) begin
-      if ((cmd_op == CMD_SET_TENANT_WEIGHT) || head_found_q) begin
+      if (retag_only || head_found_q) begin
         record_q.finish <= tenant_finish_q;
       end else begin
         record_q.phase <= TENANT_INACTIVE;
       end
     end
 
-    // Flush walk
-    if (state_q == CS_WALK_HEAD) begin
-      walk_flow_q <= link_rsp_head.flow;
-    end
-    if (state_q == CS_WALK_WRITE && phase_1 && note_room) begin
-      walk_flow_q <= walk_next_q.flow;
-    end
-    if (link_rsp_valid && (link_rsp_op == LINK_READ_NEXT)) begin
-      walk_next_q <= link_rsp_next;
-    end
-    if (state_q == CS_WALK_READ_WAIT) begin
-      walk_status_q <= read_rsp_status;
-    end
-    if (state_q != CS_WALK_READ) begin
-      walk_linked_q <= 1'b0;
-    end else if (link_valid && link_ready) begin
-      walk_linked_q <= 1'b1;
+    if (state_q == CS_REBASE_WAIT && vt_rsp_valid) begin
+      rebased_q <= vt_rsp_start;
     end
 
-    // Every flow leaves, so the tenant keeps no head and no listed flow. A
-    // refilling tenant goes inactive at its outcome and a waiting one at its
-    // release.
-    if (state_q == CS_WALK_TENANT) begin
+    // Flush walk end
+    if (flush_clear) begin
       record_q.head_valid <= 1'b0;
       record_q.flow_count <= '0;
     end
-    if (state_q == CS_WALK_TENANT_WAIT && tenants_answer) begin
+    if (flush_leave) begin
       record_q.phase <= TENANT_INACTIVE;
     end
 
-    if (state_q == CS_DONE && cmd_op == CMD_SET_TENANT_WEIGHT) begin
+    if (state_q == CS_DONE && retag_only) begin
       record_q.inv_weight <= cmd_inv_weight;
+      record_q.cls        <= cmd_class;
     end
 
     // A committed head whose weight changes keeps its place
@@ -533,9 +589,6 @@ module nmt_sched_cmd
   // Requests
   // --------------------------------------------------------------------------
   flow_tags_t tags_new;
-  logic       walk_busy;
-
-  assign walk_busy = (walk_status_q.state == FS_IN_SERVICE) || (walk_status_q.state == FS_WAITING);
 
   always_comb begin
     tags_new = flow_tags_q;
@@ -547,8 +600,32 @@ module nmt_sched_cmd
         end
       end
       CMD_SET_FLOW_RATE: tags_new.inv_rate = cmd_pace;
+      CMD_MOVE_FLOW: begin
+        if (flow_busy) begin
+          tags_new.rebase_tenant = move_tenant;
+        end else begin
+          tags_new.finish = rebased_q;
+          if (flow_listed || flow_head) begin
+            tags_new.start = rebased_q;
+          end
+        end
+      end
       default:           ;
     endcase
+  end
+
+  // A listed or head flow that moves is listed again in its new tenant by
+  // the release path, so it reads as listed until then and events for it
+  // are coalesced.
+  flow_status_t move_status;
+
+  always_comb begin
+    move_status = flow_status_q;
+    if (flow_busy) begin
+      move_status.move_pending = 1'b1;
+    end else if (flow_listed || flow_head) begin
+      move_status.state = FS_LISTED;
+    end
   end
 
   always_comb begin
@@ -558,11 +635,14 @@ module nmt_sched_cmd
     write_flow = cmd_flow;
     write_status_en = 1'b0;
     write_status = '0;
+    write_tenant_en = 1'b0;
+    write_tenant = move_tenant;
     write_tags_en = 1'b0;
     write_tags = tags_new;
     link_valid = 1'b0;
     link_op = LINK_REMOVE;
     link_flow = cmd_flow;
+    link_tenant = cmd_tenant;
     flows_valid = 1'b0;
     flows_op = OL_EXTRACT;
     flows_entry = '{
@@ -573,13 +653,22 @@ module nmt_sched_cmd
     flows_key = tag_key(tenant_vtime);
     tenants_valid = 1'b0;
     tenants_op = OL_EXTRACT;
+    tenants_parent = record.cls;
     tenants_entry = '{
         id: entry_id_t'(cmd_tenant),
         rank: tag_key(tenant_finish_q),
         key: tag_key(tenant_start_q)
     };
     vt_valid = 1'b0;
+    vt_op = VT_CLAMP;
+    vt_level = VT_TENANT;
+    vt_parent = cmd_tenant;
+    vt_parent_new = move_tenant;
     vt_key = clamp_key_q;
+    vt_tag = (flow_listed || flow_head) ? flow_tags_q.start : flow_tags_q.finish;
+    vt_len = flow_len_q;
+    vt_inv_weight = flow_tags_q.inv_weight;
+    vt_wait = 1'b0;
 
     unique case (state_q)
       CS_READ:           read_valid = phase_1;
@@ -608,10 +697,34 @@ module nmt_sched_cmd
       CS_TENANT_PUSH: begin
         tenants_valid = 1'b1;
         tenants_op    = OL_PUSH;
+        if (class_change) begin
+          tenants_parent = cmd_class;
+        end
+      end
+      CS_CLASS_REBASE: begin
+        vt_valid      = 1'b1;
+        vt_op         = VT_REBASE;
+        vt_level      = VT_CLASS;
+        vt_parent     = tenant_id_t'(record.cls);
+        vt_parent_new = tenant_id_t'(cmd_class);
+        vt_tag        = tenant_listed ? tenant_start_q : record.finish;
+        vt_len        = record.head_len;
+        vt_inv_weight = cmd_inv_weight;
+        vt_wait       = 1'b1;
+      end
+      CS_REBASE: begin
+        vt_valid = 1'b1;
+        vt_op    = VT_REBASE;
+        vt_wait  = 1'b1;
       end
       CS_FLOW_WRITE: begin
         write_valid = phase_1;
-        if (cmd_op == CMD_REMOVE_FLOW) begin
+        if (moving) begin
+          write_status_en = 1'b1;
+          write_status    = move_status;
+          write_tenant_en = !flow_busy;
+          write_tags_en   = 1'b1;
+        end else if (cmd_op == CMD_REMOVE_FLOW) begin
           write_status_en = 1'b1;
           if (flow_busy) begin
             write_status                = flow_status_q;
@@ -622,34 +735,24 @@ module nmt_sched_cmd
         end
       end
       CS_LINK:           link_valid = 1'b1;
-      CS_WALK_START: begin
-        link_valid = 1'b1;
-        link_op    = LINK_READ_TENANT;
+      CS_LINK_ADD: begin
+        link_valid  = 1'b1;
+        link_op     = LINK_ADD;
+        link_tenant = move_tenant;
       end
-      CS_WALK_READ: begin
-        link_valid = !walk_linked_q;
-        link_op    = LINK_READ_NEXT;
-        link_flow  = walk_flow_q;
-        read_valid = phase_1 && (walk_linked_q || link_ready);
-        read_flow  = walk_flow_q;
-      end
-      CS_WALK_EXTRACT: begin
-        flows_valid    = 1'b1;
-        flows_entry.id = entry_id_t'(walk_flow_q);
-      end
-      CS_WALK_WRITE: begin
-        write_valid     = phase_1 && note_room;
-        write_flow      = walk_flow_q;
+      CS_FLUSH: begin
+        read_valid      = flush_read_valid;
+        read_flow       = flush_read_flow;
+        write_valid     = flush_write_valid;
+        write_flow      = flush_write_flow;
         write_status_en = 1'b1;
-        if (walk_busy) begin
-          write_status                = walk_status_q;
-          write_status.remove_pending = 1'b1;
-        end
-      end
-      CS_WALK_TENANT:    tenants_valid = tenant_listed;
-      CS_WALK_CLEAR: begin
-        link_valid = 1'b1;
-        link_op    = LINK_CLEAR;
+        write_status    = flush_write_status;
+        link_valid      = flush_link_valid;
+        link_op         = flush_link_op;
+        link_flow       = flush_link_flow;
+        flows_valid     = flush_flows_valid;
+        flows_entry.id  = entry_id_t'(flush_flows_flow);
+        tenants_valid   = flush_tenants_valid;
       end
       default:           ;
     endcase
@@ -662,9 +765,12 @@ module nmt_sched_cmd
   assign record_load = state_q == CS_DONE;
   assign record_out = record_q;
   assign head_load = (state_q == CS_DONE) && head_found_q;
-  assign class_leave = ((state_q == CS_TENANT_EXTRACT_WAIT) && tenants_answer &&
-      (cmd_op == CMD_REMOVE_FLOW) && !head_found_q) ||
-      ((state_q == CS_WALK_TENANT_WAIT) && tenants_answer);
+  assign place = (state_q == CS_DONE) && move_now && (flow_listed || flow_head) &&
+      flow_status_q.added && !flow_status_q.remove_pending;
+  assign class_join = (state_q == CS_TENANT_PUSH) && tenants_ready && class_change;
+  assign class_leave = ((state_q == CS_TENANT_EXTRACT_WAIT) && tenants_answer && leaving &&
+      !head_found_q) || ((state_q == CS_TENANT_EXTRACT_WAIT) && tenants_answer && class_change) ||
+      flush_leave;
 
   // --------------------------------------------------------------------------
   // Notes
@@ -690,7 +796,7 @@ module nmt_sched_cmd
 
   assign own_note = ((state_q == CS_CHOOSE) && (cmd_op == CMD_REMOVE_FLOW) &&
       flow_status_q.added && !flow_status_q.remove_pending && !flow_busy && note_in_ready) ||
-      ((state_q == CS_WALK_WRITE) && phase_1 && note_in_ready);
+      flush_note_valid;
   assign note_room = note_in_ready;
   assign note_push = own_note || event_note_valid;
 
@@ -699,9 +805,9 @@ module nmt_sched_cmd
     note_in.flow = cmd_flow;
     if (event_note_valid) begin
       note_in.flow = event_note_flow;
-    end else if (state_q == CS_WALK_WRITE) begin
-      note_in.free = !walk_busy;
-      note_in.flow = walk_flow_q;
+    end else if (state_q == CS_FLUSH) begin
+      note_in.free = flush_note_free;
+      note_in.flow = flush_note_flow;
     end
   end
 

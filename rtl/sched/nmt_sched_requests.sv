@@ -111,6 +111,18 @@ module nmt_sched_requests
     input olist_entry_t cmd_tenants_entry,
     input logic         cmd_vt_valid,
     input key_t         cmd_vt_key,
+    input vtime_op_e    cmd_vt_op,
+    input vtime_level_e cmd_vt_level,
+    input tenant_id_t   cmd_vt_parent,
+    input class_id_t    cmd_tenants_parent,
+    input tenant_id_t   cmd_vt_parent_new,
+    input tag_t         cmd_vt_tag,
+    input len_t         cmd_vt_len,
+    input inv_weight_t  cmd_vt_inv_weight,
+    input logic         cmd_vt_wait,
+    input logic         cmd_tenant_en,
+    input tenant_id_t   cmd_write_tenant,
+    input tenant_id_t   cmd_link_tenant,
 
     // Table read and port grants
     output logic                           table_rd_en,
@@ -293,7 +305,6 @@ module nmt_sched_requests
         ft_cmd.write_flow      = cmd_write_flow;
         ft_cmd.write_status_en = cmd_status_en;
         ft_cmd.write_status    = cmd_write_status;
-        ft_cmd.write_tenant_en = 1'b0;
         ft_cmd.write_tags_en   = cmd_write_tags_en;
         ft_cmd.write_tags      = cmd_write_tags;
         ft_cmd.link_valid      = cmd_link_valid;
@@ -307,10 +318,20 @@ module nmt_sched_requests
         tenants.dec_valid      = cmd_tenants_valid;
         tenants.dec_op         = cmd_tenants_op;
         tenants.dec_entry      = cmd_tenants_entry;
+        tenants.dec_parent     = cmd_tenants_parent;
+        ft_cmd.write_tenant_en = cmd_tenant_en;
+        ft_cmd.write_tenant    = cmd_write_tenant;
+        ft_cmd.link_tenant     = cmd_link_tenant;
         vt.req_valid           = cmd_vt_valid;
-        vt.req_op              = VT_CLAMP;
+        vt.req_op              = cmd_vt_op;
+        vt.req_level           = cmd_vt_level;
+        vt.req_parent          = cmd_vt_parent;
+        vt.req_parent_new      = cmd_vt_parent_new;
         vt.req_key             = cmd_vt_key;
-        vt.req_ctx             = CTX_W'(CTX_NONE);
+        vt.req_tag             = cmd_vt_tag;
+        vt.req_len             = cmd_vt_len;
+        vt.req_inv_weight      = cmd_vt_inv_weight;
+        vt.req_ctx             = cmd_vt_wait ? CTX_W'(CTX_WAIT) : CTX_W'(CTX_NONE);
       end
 
       SQ_CMD_FLOW: begin

@@ -62,6 +62,10 @@ module nmt_sched_steps
     input logic        vtime_waited,
     input logic        cmd_done,
     input logic        cmd_leave,
+    input logic        cmd_place,
+    input logic        cmd_join,
+    input class_id_t   cmd_class_q,
+    input tenant_id_t  move_tenant,
 
     // Sequencer state
     output seq_state_e                     state_q,
@@ -118,9 +122,16 @@ module nmt_sched_steps
           if (vtime_waited) begin
             request_done_q <= 1'b0;
             unique case (cmd_op_q)
-              CMD_CFG_TENANT, CMD_SET_TENANT_RATE: state_q <= SQ_WRITE_BACK;
-              CMD_ADD_FLOW:                        state_q <= SQ_CMD_FLOW;
-              default:                             state_q <= SQ_CMD_RUN;
+              CMD_CFG_TENANT: begin
+                if (record_q.configured && (record_q.cls != cmd_class_q)) begin
+                  state_q <= SQ_CMD_RUN;
+                end else begin
+                  state_q <= SQ_WRITE_BACK;
+                end
+              end
+              CMD_SET_TENANT_RATE: state_q <= SQ_WRITE_BACK;
+              CMD_ADD_FLOW:        state_q <= SQ_CMD_FLOW;
+              default:             state_q <= SQ_CMD_RUN;
             endcase
           end
         end
@@ -137,9 +148,14 @@ module nmt_sched_steps
           end
         end
 
+        // A moved flow is placed in its new tenant as a held release job.
         SQ_CMD_RUN: begin
           if (cmd_done) begin
             state_q <= SQ_WRITE_BACK;
+          end
+          if (cmd_place) begin
+            event_held_q  <= 1'b1;
+            held_tenant_q <= move_tenant;
           end
         end
 
@@ -336,7 +352,8 @@ module nmt_sched_steps
         class_count_q[index] <= class_count_q[index] +
             class_count_t'(class_listing && (record_q.cls == class_id_t'(index))) -
             class_count_t'(tenants_done && (class_q == class_id_t'(index))) -
-            class_count_t'(cmd_leave && (record_q.cls == class_id_t'(index)));
+            class_count_t'(cmd_leave && (record_q.cls == class_id_t'(index))) +
+            class_count_t'(cmd_join && (cmd_class_q == class_id_t'(index)));
       end
     end
   end

@@ -9,5 +9,6 @@ rtl/sched/nmt_sched_release_time.sv
 rtl/sched/nmt_sched_refill.sv
 rtl/sched/nmt_sched_requests.sv
 rtl/sched/nmt_sched_steps.sv
+rtl/sched/nmt_sched_cmd_flush.sv
 rtl/sched/nmt_sched_cmd.sv
 rtl/sched/nmt_sched.sv
