@@ -573,11 +573,6 @@ module nmt_sched_cmd
       record_q.phase <= TENANT_INACTIVE;
     end
 
-    if (state_q == CS_DONE && retag_only) begin
-      record_q.inv_weight <= cmd_inv_weight;
-      record_q.cls        <= cmd_class;
-    end
-
     // A committed head whose weight changes keeps its place
     if (state_q == CS_FLOW_WRITE && cmd_op == CMD_SET_FLOW_WEIGHT && flow_head) begin
       record_q.head_finish     <= flow_finish_q;
@@ -761,9 +756,21 @@ module nmt_sched_cmd
   // --------------------------------------------------------------------------
   // Job end
   // --------------------------------------------------------------------------
-  assign done = state_q == CS_DONE;
+  assign done        = state_q == CS_DONE;
   assign record_load = state_q == CS_DONE;
-  assign record_out = record_q;
+
+  // The new weight and class go out with the record in the cycle it is
+  // loaded.
+  always_comb begin
+    record_out = record_q;
+    if (retag_only) begin
+      record_out.inv_weight = cmd_inv_weight;
+    end
+    if (class_change) begin
+      record_out.cls = cmd_class;
+    end
+  end
+
   assign head_load = (state_q == CS_DONE) && head_found_q;
   assign place = (state_q == CS_DONE) && move_now && (flow_listed || flow_head) &&
       flow_status_q.added && !flow_status_q.remove_pending;

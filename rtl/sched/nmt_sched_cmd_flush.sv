@@ -76,19 +76,23 @@ module nmt_sched_cmd_flush
   flow_link_t                  next_q;
   flow_status_t                status_q;
   logic                        linked_q;
+  logic                        next_known_q;
+  logic                        step;
   logic         [FLIGHT_W-1:0] flight_q;
   logic                        busy_flow;
   logic                        listed_flow;
 
   assign busy_flow = (status_q.state == FS_IN_SERVICE) || (status_q.state == FS_WAITING);
+  assign step = (state_q == FW_WRITE) && phase_1 && note_room && next_known_q;
   assign listed_flow = (read_rsp_status.state == FS_LISTED) || (read_rsp_status.state == FS_PARKED);
 
   // --------------------------------------------------------------------------
   // Steps
   // --------------------------------------------------------------------------
-  // One link read and one record read per flow, issued together. Extracts
-  // are not waited for one by one, and the walk ends only when every answer
-  // is back, so that no answer reaches the next command.
+  // One link read and one record read per flow, issued together, and for
+  // the next flow in the cycle that writes the last one. Extracts are not
+  // waited for one by one, and the walk ends only when every answer is
+  // back, so that no answer reaches the next command.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state_q <= FW_IDLE;
@@ -131,8 +135,12 @@ module nmt_sched_cmd_flush
         end
 
         FW_WRITE: begin
-          if (phase_1 && note_room) begin
-            state_q <= next_q.valid ? FW_READ : FW_TENANT;
+          if (step) begin
+            if (!next_q.valid) begin
+              state_q <= FW_TENANT;
+            end else begin
+              state_q <= link_ready ? FW_READ_WAIT : FW_READ;
+            end
           end
         end
 
@@ -165,12 +173,19 @@ module nmt_sched_cmd_flush
     end
   end
 
-  // Extracts in flight
+  // Extracts in flight, and the next link of the flow in hand, known once
+  // its answer is back
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      flight_q <= '0;
+      flight_q     <= '0;
+      next_known_q <= 1'b0;
     end else begin
       flight_q <= flight_q + FLIGHT_W'(flows_valid && flows_ready) - FLIGHT_W'(flows_answer);
+      if (link_valid && link_ready && (link_op == LINK_READ_NEXT)) begin
+        next_known_q <= 1'b0;
+      end else if (link_rsp_valid && (link_rsp_op == LINK_READ_NEXT)) begin
+        next_known_q <= 1'b1;
+      end
     end
   end
 
@@ -181,12 +196,13 @@ module nmt_sched_cmd_flush
     if (state_q == FW_HEAD) begin
       flow_q <= link_rsp_head.flow;
     end
-    if (state_q == FW_WRITE && phase_1 && note_room) begin
+    if (step) begin
       flow_q <= next_q.flow;
     end
     if (link_rsp_valid && (link_rsp_op == LINK_READ_NEXT)) begin
       next_q <= link_rsp_next;
     end
+
     if (state_q == FW_READ_WAIT) begin
       status_q <= read_rsp_status;
     end
@@ -225,7 +241,11 @@ module nmt_sched_cmd_flush
       end
       FW_EXTRACT: flows_valid = 1'b1;
       FW_WRITE: begin
-        write_valid = phase_1 && note_room;
+        write_valid = step;
+        link_valid  = step && next_q.valid;
+        link_flow   = next_q.flow;
+        read_valid  = step && next_q.valid && link_ready;
+        read_flow   = next_q.flow;
         if (busy_flow) begin
           write_status                = status_q;
           write_status.remove_pending = 1'b1;
@@ -246,7 +266,7 @@ module nmt_sched_cmd_flush
   // Every flow leaves, so the tenant keeps no head and no listed flow. A
   // refilling tenant goes inactive at its outcome and a waiting one at its
   // release.
-  assign note_valid   = (state_q == FW_WRITE) && phase_1 && note_room;
+  assign note_valid   = step;
   assign note_flow    = flow_q;
   assign note_free    = !busy_flow;
   assign clear_tenant = state_q == FW_TENANT;

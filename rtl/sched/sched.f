@@ -10,5 +10,6 @@ rtl/sched/nmt_sched_refill.sv
 rtl/sched/nmt_sched_requests.sv
 rtl/sched/nmt_sched_steps.sv
 rtl/sched/nmt_sched_cmd_flush.sv
+rtl/sched/nmt_sched_events.sv
 rtl/sched/nmt_sched_cmd.sv
 rtl/sched/nmt_sched.sv
