@@ -800,49 +800,46 @@ module nmt_sched
   assign tenants_done = tenants.rsp_valid && (tenants.rsp_op == OL_DEQ);
 
   // Command effect signals
-  logic         cmd_done;
-  logic         cmd_leave;
-  logic         cmd_record_load;
-  tenant_rec_t  cmd_record;
-  logic         cmd_head_load;
-  logic         cmd_read_valid;
-  flow_id_t     cmd_read_flow;
-  logic         cmd_write_valid;
-  flow_id_t     cmd_write_flow;
-  logic         cmd_status_en;
-  flow_status_t cmd_write_status;
-  logic         cmd_write_tags_en;
-  flow_tags_t   cmd_write_tags;
-  logic         cmd_link_valid;
-  link_op_e     cmd_link_op;
-  flow_id_t     cmd_link_flow;
-  logic         cmd_busy;
-  logic         cmd_flows_valid;
-  olist_op_e    cmd_flows_op;
-  olist_entry_t cmd_flows_entry;
-  key_t         cmd_flows_key;
-  logic         cmd_tenants_valid;
-  olist_op_e    cmd_tenants_op;
-  olist_entry_t cmd_tenants_entry;
-  logic         cmd_vt_valid;
-  key_t         cmd_vt_key;
-  vtime_op_e    cmd_vt_op;
-  tenant_id_t   cmd_vt_parent_new;
-  tag_t         cmd_vt_tag;
-  len_t         cmd_vt_len;
-  inv_weight_t  cmd_vt_inv_weight;
-  logic         cmd_vt_wait;
-  logic         cmd_tenant_en;
-  tenant_id_t   cmd_write_tenant;
-  tenant_id_t   cmd_link_tenant;
-  logic         cmd_join;
-  class_id_t    cmd_tenants_parent;
-  vtime_level_e cmd_vt_level;
-  tenant_id_t   cmd_vt_parent;
-  tenant_id_t   move_tenant;
-
-  // A move carries its new tenant in the weight field, which it does not use.
-  assign move_tenant = tenant_id_t'(cmd_inv_weight_q);
+  logic             cmd_done;
+  logic             cmd_leave;
+  logic             cmd_record_load;
+  tenant_rec_t      cmd_record;
+  logic             cmd_head_load;
+  logic             cmd_read_valid;
+  flow_id_t         cmd_read_flow;
+  logic             cmd_write_valid;
+  flow_id_t         cmd_write_flow;
+  logic             cmd_status_en;
+  flow_status_t     cmd_write_status;
+  logic             cmd_write_tags_en;
+  flow_tags_t       cmd_write_tags;
+  logic             cmd_link_valid;
+  link_op_e         cmd_link_op;
+  flow_id_t         cmd_link_flow;
+  logic             cmd_busy;
+  logic             cmd_flows_valid;
+  olist_op_e        cmd_flows_op;
+  olist_entry_t     cmd_flows_entry;
+  key_t             cmd_flows_key;
+  logic             cmd_tenants_valid;
+  olist_op_e        cmd_tenants_op;
+  olist_entry_t     cmd_tenants_entry;
+  logic             cmd_vt_valid;
+  key_t             cmd_vt_key;
+  vtime_op_e        cmd_vt_op;
+  tenant_id_t       cmd_vt_parent_new;
+  tag_t             cmd_vt_tag;
+  len_t             cmd_vt_len;
+  inv_weight_t      cmd_vt_inv_weight;
+  logic             cmd_vt_wait;
+  logic             cmd_tenant_en;
+  tenant_id_t       cmd_write_tenant;
+  tenant_id_t       cmd_link_tenant;
+  logic             cmd_join;
+  class_id_t        cmd_tenants_parent;
+  vtime_level_e     cmd_vt_level;
+  tenant_id_t       cmd_vt_parent;
+  tenant_id_t       move_tenant;
 
   // Event lane ports
   flow_id_t         lane_flow;
@@ -1131,6 +1128,9 @@ module nmt_sched
   // --------------------------------------------------------------------------
   // A flow whose removal is pending leaves its post-grant event or its
   // release as a free flow, through the idle-flow write of the event path.
+
+  // A move carries its new tenant in the weight field, which it does not use.
+  assign move_tenant = tenant_id_t'(cmd_inv_weight_q);
 
   nmt_sched_cmd u_cmd (
       .clk              (clk),
