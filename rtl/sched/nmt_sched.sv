@@ -239,6 +239,9 @@ module nmt_sched
 
   assign command_head = queued_command_t'(command_out);
 
+  // A moved flow to be placed in its new tenant as the command ends
+  logic cmd_place;
+
   // --------------------------------------------------------------------------
   // Tenant list requests in flight
   // --------------------------------------------------------------------------
@@ -271,7 +274,8 @@ module nmt_sched
   localparam int unsigned PROBE_OUTCOME = 1;
   localparam int unsigned PROBE_EVENT = 2;
   localparam int unsigned PROBE_RELEASE = 3;
-  localparam int unsigned PROBES = 4;
+  localparam int unsigned PROBE_MOVE = 4;
+  localparam int unsigned PROBES = 5;
 
   logic            take_decision;
   logic            refill_post;
@@ -323,6 +327,7 @@ module nmt_sched
   assign probe_tenant[PROBE_OUTCOME] = outcome_head.tenant;
   assign probe_tenant[PROBE_EVENT]   = lane_tenant;
   assign probe_tenant[PROBE_RELEASE] = tenant_id_t'(rel.rel_id);
+  assign probe_tenant[PROBE_MOVE]    = tenant_id_t'(command_head.inv_weight);
 
   nmt_sched_refill #(
       .DEPTH (REFILL_DEPTH),
@@ -588,7 +593,7 @@ module nmt_sched
       end else if (state_q == SQ_IDLE) begin
         seq_job_q <= 1'b0;
       end
-      if (take_event || take_release_lane) begin
+      if (take_event || take_release_lane || cmd_place) begin
         lane_younger_q <= seq_job_q;
       end else if (!seq_job_q) begin
         lane_younger_q <= 1'b0;
@@ -638,7 +643,8 @@ module nmt_sched
   assign pick_release = release_due && release_first;
   assign pick_event = event_due && event_first && !cycle_le(release_bound, evq.event_head.due);
 
-  assign command_blocked = dc_pending_q || probe_busy[PROBE_COMMAND] || (refill_late && cycle_le(
+  assign command_blocked = dc_pending_q || probe_busy[PROBE_COMMAND] ||
+      ((command_head.op == CMD_MOVE_FLOW) && probe_busy[PROBE_MOVE]) || (refill_late && cycle_le(
       refill_late_due, command_head.due
   ));
   assign outcome_blocked = probe_busy[PROBE_OUTCOME] || outcome_in_class;
@@ -739,6 +745,10 @@ module nmt_sched
   logic                       time_load_q;
   logic                       lane_time_load_q;
 
+  // A moved listed or head flow is placed in its new tenant by a flow
+  // release job of the lane, taken as its command ends.
+  logic                       place_load_q;
+
   always_comb begin
     front_request = now_q;
     if (state_q != SQ_IDLE) begin
@@ -838,6 +848,20 @@ module nmt_sched
   olist_entry_t     cmd_tenants_entry;
   logic             cmd_vt_valid;
   key_t             cmd_vt_key;
+  vtime_op_e        cmd_vt_op;
+  tenant_id_t       cmd_vt_parent_new;
+  tag_t             cmd_vt_tag;
+  len_t             cmd_vt_len;
+  inv_weight_t      cmd_vt_inv_weight;
+  logic             cmd_vt_wait;
+  logic             cmd_tenant_en;
+  tenant_id_t       cmd_write_tenant;
+  tenant_id_t       cmd_link_tenant;
+  logic             cmd_join;
+  class_id_t        cmd_tenants_parent;
+  vtime_level_e     cmd_vt_level;
+  tenant_id_t       cmd_vt_parent;
+  tenant_id_t       move_tenant;
 
   // Event lane ports
   flow_id_t         lane_flow;
@@ -951,6 +975,18 @@ module nmt_sched
       .cmd_tenants_entry  (cmd_tenants_entry),
       .cmd_vt_valid       (cmd_vt_valid),
       .cmd_vt_key         (cmd_vt_key),
+      .cmd_vt_op          (cmd_vt_op),
+      .cmd_vt_level       (cmd_vt_level),
+      .cmd_vt_parent      (cmd_vt_parent),
+      .cmd_tenants_parent (cmd_tenants_parent),
+      .cmd_vt_parent_new  (cmd_vt_parent_new),
+      .cmd_vt_tag         (cmd_vt_tag),
+      .cmd_vt_len         (cmd_vt_len),
+      .cmd_vt_inv_weight  (cmd_vt_inv_weight),
+      .cmd_vt_wait        (cmd_vt_wait),
+      .cmd_tenant_en      (cmd_tenant_en),
+      .cmd_write_tenant   (cmd_write_tenant),
+      .cmd_link_tenant    (cmd_link_tenant),
       .lane_tenant        (lane_tenant),
       .lane_class         (lane_class),
       .lane_flow          (lane_flow),
@@ -996,11 +1032,11 @@ module nmt_sched
       .phase_0          (phase_0),
       .take_event       (take_event),
       .event_job        (evq.event_head),
-      .take_release     (take_release_lane),
-      .release_flow     (flow_id_t'(rel.rel_id)),
-      .release_cycle    (rel.rel_cycle),
-      .time_load        (lane_time_load_q),
-      .time_loaded      (job_time_base),
+      .take_release     (take_release_lane || cmd_place),
+      .release_flow     (cmd_place ? flow_q : flow_id_t'(rel.rel_id)),
+      .release_cycle    (cmd_place ? job_time_q : rel.rel_cycle),
+      .time_load        (lane_time_load_q || place_load_q),
+      .time_loaded      (place_load_q ? job_now_q : job_time_base),
       .lookup_rsp_valid (ft_evt.lookup_rsp_valid),
       .lookup_rsp_status(ft_evt.lookup_rsp_status),
       .lookup_rsp_tenant(ft_evt.lookup_rsp_tenant),
@@ -1115,6 +1151,9 @@ module nmt_sched
   // A flow whose removal is pending leaves its post-grant event or its
   // release as a free flow, through the idle-flow write of the event path.
 
+  // A move carries its new tenant in the weight field, which it does not use.
+  assign move_tenant = tenant_id_t'(cmd_inv_weight_q);
+
   nmt_sched_cmd u_cmd (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -1125,6 +1164,8 @@ module nmt_sched
       .cmd_tenant       (tenant_q),
       .cmd_inv_weight   (cmd_inv_weight_q),
       .cmd_pace         (cmd_pace_q),
+      .move_tenant      (move_tenant),
+      .cmd_class        (cmd_class_q),
       .tenant_vtime     (tags_q.finish),
       .record           (record_q),
       .read_valid       (cmd_read_valid),
@@ -1137,12 +1178,15 @@ module nmt_sched
       .write_flow       (cmd_write_flow),
       .write_status_en  (cmd_status_en),
       .write_status     (cmd_write_status),
+      .write_tenant_en  (cmd_tenant_en),
+      .write_tenant     (cmd_write_tenant),
       .write_tags_en    (cmd_write_tags_en),
       .write_tags       (cmd_write_tags),
       .link_valid       (cmd_link_valid),
       .link_ready       (ft_cmd.link_ready),
       .link_op          (cmd_link_op),
       .link_flow        (cmd_link_flow),
+      .link_tenant      (cmd_link_tenant),
       .link_rsp_valid   (ft_cmd.link_rsp_valid),
       .link_rsp_op      (ft_cmd.link_rsp_op),
       .link_rsp_head    (ft_cmd.link_rsp_head),
@@ -1161,18 +1205,32 @@ module nmt_sched
       .tenants_valid    (cmd_tenants_valid),
       .tenants_ready    (tenants.dec_ready),
       .tenants_op       (cmd_tenants_op),
+      .tenants_parent   (cmd_tenants_parent),
       .tenants_entry    (cmd_tenants_entry),
       .tenants_rsp_valid(tenants.rsp_valid),
       .tenants_rsp_op   (tenants.rsp_op),
       .vt_valid         (cmd_vt_valid),
       .vt_ready         (vt.req_ready),
+      .vt_op            (cmd_vt_op),
+      .vt_level         (cmd_vt_level),
+      .vt_parent        (cmd_vt_parent),
+      .vt_parent_new    (cmd_vt_parent_new),
       .vt_key           (cmd_vt_key),
+      .vt_tag           (cmd_vt_tag),
+      .vt_len           (cmd_vt_len),
+      .vt_inv_weight    (cmd_vt_inv_weight),
+      .vt_wait          (cmd_vt_wait),
+      .vt_rsp_valid     (vtime_waited),
+      .vt_rsp_start     (vt.rsp_start),
+      .vt_rsp_finish    (vt.rsp_finish),
       .busy             (cmd_busy),
       .done             (cmd_done),
       .class_leave      (cmd_leave),
+      .class_join       (cmd_join),
       .record_load      (cmd_record_load),
       .record_out       (cmd_record),
       .head_load        (cmd_head_load),
+      .place            (cmd_place),
       .event_note_valid (init_done && lane_note_valid),
       .event_note_flow  (lane_flow),
       .note_valid       (ctl.note_valid),
@@ -1229,6 +1287,8 @@ module nmt_sched
       .vtime_waited     (vtime_waited),
       .cmd_done         (cmd_done),
       .cmd_leave        (cmd_leave),
+      .cmd_join         (cmd_join),
+      .cmd_class_q      (cmd_class_q),
       .state_q          (state_q),
       .request_done_q   (request_done_q),
       .result_job_q     (result_job_q),
@@ -1295,9 +1355,13 @@ module nmt_sched
         if (vtime_waited) begin
           tags_q.finish <= vt.rsp_start;
           if (cmd_op_q == CMD_CFG_TENANT) begin
-            record_q.inv_weight <= cmd_inv_weight_q;
-            record_q.sigma      <= cmd_sigma_q;
-            record_q.shaped     <= cmd_rate_q != '0;
+            // A class change keeps the old weight for its rebase, which sets
+            // the new one.
+            if (!record_q.configured || (record_q.cls == cmd_class_q)) begin
+              record_q.inv_weight <= cmd_inv_weight_q;
+            end
+            record_q.sigma  <= cmd_sigma_q;
+            record_q.shaped <= cmd_rate_q != '0;
             if (!record_q.configured) begin
               record_q.configured <= 1'b1;
               record_q.phase      <= TENANT_INACTIVE;
@@ -1387,9 +1451,11 @@ module nmt_sched
     if (!rst_n) begin
       time_load_q      <= 1'b0;
       lane_time_load_q <= 1'b0;
+      place_load_q     <= 1'b0;
     end else begin
       time_load_q      <= take_outcome || take_release_seq;
       lane_time_load_q <= take_release_lane;
+      place_load_q     <= cmd_place;
     end
   end
 
@@ -1414,8 +1480,8 @@ module nmt_sched
   logic class_result;
   logic lane_ordered_push;
 
-  assign configure_same_class = !(state_q == SQ_CMD_VTIME && cmd_op_q == CMD_CFG_TENANT &&
-      vtime_waited && record_q.configured && cmd_class_q != record_q.cls);
+  assign configure_same_class = !(state_q == SQ_CMD_RUN && cmd_done &&
+      cmd_op_q == CMD_CFG_TENANT && cmd_class_q != cmd_record.cls);
   assign deferral_taken = refill_deferral;
   assign class_result = tenants_done;
   assign lane_ordered_push = (lane_tenants_valid && lane_tenants_ready) ||

@@ -40,6 +40,8 @@ module nmt_sched_steps
     input logic        vtime_waited,
     input logic        cmd_done,
     input logic        cmd_leave,
+    input logic        cmd_join,
+    input class_id_t   cmd_class_q,
 
     // Sequencer state
     output seq_state_e                     state_q,
@@ -84,9 +86,16 @@ module nmt_sched_steps
           if (vtime_waited) begin
             request_done_q <= 1'b0;
             unique case (cmd_op_q)
-              CMD_CFG_TENANT, CMD_SET_TENANT_RATE: state_q <= SQ_WRITE_BACK;
-              CMD_ADD_FLOW:                        state_q <= SQ_CMD_FLOW;
-              default:                             state_q <= SQ_CMD_RUN;
+              CMD_CFG_TENANT: begin
+                if (record_q.configured && (record_q.cls != cmd_class_q)) begin
+                  state_q <= SQ_CMD_RUN;
+                end else begin
+                  state_q <= SQ_WRITE_BACK;
+                end
+              end
+              CMD_SET_TENANT_RATE: state_q <= SQ_WRITE_BACK;
+              CMD_ADD_FLOW:        state_q <= SQ_CMD_FLOW;
+              default:             state_q <= SQ_CMD_RUN;
             endcase
           end
         end
@@ -176,7 +185,8 @@ module nmt_sched_steps
         class_count_q[index] <= class_count_q[index] +
             class_count_t'(class_listing && (listing_class == class_id_t'(index))) -
             class_count_t'(tenants_done && (class_q == class_id_t'(index))) -
-            class_count_t'(cmd_leave && (record_q.cls == class_id_t'(index)));
+            class_count_t'(cmd_leave && (record_q.cls == class_id_t'(index))) +
+            class_count_t'(cmd_join && (cmd_class_q == class_id_t'(index)));
       end
     end
   end
