@@ -16,36 +16,40 @@ runs in make test and is reported there without failing the run.
    * - Item
      - Reason
    * - Decision rate
-     - Missed. nmt_sched applies commands, refill outcomes, releases, event
-       jobs and decisions one at a time in the order of specification section
-       7.2, which makes it exact by construction but slow. Refills run in a
-       unit of their own beside the sequencer, with a per-tenant interlock,
-       and the sequencer goes on with jobs outside the decided class while
-       the class request is answered. make rate-top measures 0.0219 grants
-       per slot in the uniform variant, 0.0218 with one tenant holding class
-       0 and 0.0219 with one weight-dominant tenant, and make rate-top-paced
-       0.0202 with a paced share, against one grant per slot. The decision
-       pipeline of architecture section 4.4 is not otherwise built: decisions
-       do not overlap, the class pending set is not carried by the class
-       PUSH_DEQ (refilled tenants are listed by plain PUSHes ahead of the
-       decision), and a new backlog costs the
-       sequencer about 22 cycles (12 of them waiting for the tag unit), so
-       the initial burst of 4,096 first events of make rate-top lasts until
-       about cycle 214,500. Coalesced events no longer reach the sequencer:
-       make rate-evt-coalesced, where every later event is coalesced, issues
-       122 grants in its window with evt_ready never low. The sequencer's
-       cycle profile (+sched_profile on make rate-top, uniform variant)
-       gives 88.5 cycles a grant: post-grant event jobs 23.2 (12.1 of them
-       waiting for the tag unit), refill outcome jobs 15.1, decision
-       completion 4.8, refill results 2.0, write-backs 3.0, job starts 5.5,
-       waiting for the tenant list's answer 18.2, for another outstanding
-       tenant-list request 8.3, for the class charge 5.5, other waits 2.8.
+     - Missed. nmt_sched applies commands, refill outcomes and decisions one
+       at a time in the order of specification section 7.2. Event and flow
+       release jobs run beside it in an event lane of their own
+       (nmt_sched_events.sv), dispatched in the same logical order, with jobs
+       on one tenant never overlapping, and refills run in nmt_sched_refill.sv.
+       make rate-top measures 0.0226 grants per slot in the uniform, one-tenant
+       and weight-dominant variants (0.0219, 0.0218 and 0.0219 before the
+       event lane), and make rate-top-paced 0.0208 (0.0202 before), against
+       one grant per slot. The decision pipeline of architecture section 4.4
+       is not otherwise built: decisions do not overlap, and the class pending
+       set is not carried by the class PUSH_DEQ (refilled tenants are listed
+       by plain PUSHes ahead of the decision). The sequencer's cycle profile
+       (+sched_profile on make rate-top-uniform) gives 88.1 cycles a grant:
+       waiting for the event lane 20.2, for the tenant list's answer 19.5,
+       for a refill outcome's class tag 12.0, for another tenant-list
+       request 8.7 and for the class charge 5.5. The lane is busy 29.2 of
+       those cycles, 14.4 of them waiting for the tag unit. The cause of the
+       sequencer's wait for the lane has not been split further. The initial
+       burst of 4,096 first events of make rate-top lasts until about cycle
+       214,500. Coalesced events do not reach the scheduler: make
+       rate-evt-coalesced, where every later event is coalesced, issues 122
+       grants in its window with evt_ready never low.
+   * - Shared port order
+     - The sequencer takes the tenant table, the tag unit, the shaper, the
+       tenant list and the release push first, the event lane second and
+       refills last, where the design calls for the oldest job first. Every
+       cycle a lane job waits for a port is counted in the profile.
    * - Release bound
      - Missed. A paced flow or shaped tenant is decided 20 to 330 cycles after
        the bound of specification section 6.11 (about 13 cycles after its
-       visibility cycle with k = 0), because the serial sequencer takes about
-       50 cycles from a release to the decision that grants it and more while
-       other inputs wait. test-top-pace-alone, test-top-pace-idle,
+       visibility cycle with k = 0), because the sequencer takes 43 to 71
+       cycles from a release's visibility to the decision that grants it
+       (test-top-pace-alone, the same before and after the event lane) and
+       more while other inputs wait. test-top-pace-alone, test-top-pace-idle,
        test-top-shape-range, test-top-shape-long, test-top-release-wrap,
        test-top-pace-random, test-top-reset-traffic-paced and rate-top-paced
        fail on this check alone, and their grants match the model. A tenant
@@ -216,9 +220,10 @@ runs in make test and is reported there without failing the run.
        specification section 6.5 holds the bound in every case has not been
        settled.
    * - Scheduler file size
-     - nmt_sched.sv holds about 1,140 lines after its request multiplexer
-       (nmt_sched_requests.sv) and its sequencer steps (nmt_sched_steps.sv)
-       were split off. The job data block is the next cut.
+     - nmt_sched.sv holds about 1,430 lines after its request multiplexer
+       (nmt_sched_requests.sv), its sequencer steps (nmt_sched_steps.sv) and
+       the event lane (nmt_sched_events.sv, about 680 lines) were split off.
+       The dispatch and lane interlocks are the next cut.
    * - Class-key lag storage
      - nmt_vtime keeps D_V + 1 class virtual times of 64 bits per class in
        flops (about 8,700 flops at D_V = 16).
