@@ -19,7 +19,8 @@ worked cases through the cycle-by-cycle pipeline of the Normanton-TM
 Ordered-List Engine specification, section 6, before it was built. R33 was
 found by the engine's unit tests while the first step of that pipeline was
 built, R34 while the top-level shaping tests were written, and R35 and R36
-while PUSH_DEQ in one pass was built, by its designer. Every fix is now
+while PUSH_DEQ in one pass was built, and R37 to R40 while the event lane
+of the scheduler was built, in both cases by their designer. Every fix is now
 part of the Normanton-TM Block Specification or the Normanton-TM
 Ordered-List Engine specification.
 
@@ -156,9 +157,10 @@ that test.
      - Commands act on the flow where it is: a parked flow is taken out of
        its slot in order with the refill, and add refuses a flow that is not
        free (specification section 5.4).
-     - test-top-move fails, because move is not built. Its first part, a
-       committed head removed and added again to another tenant, passes
-       (known issues).
+     - test-top-move's move of a parked flow and its committed head removed
+       and added again to another tenant match the model. The test fails
+       on its move of a flow in service, whose handling at the post-grant
+       event is not built (known issues).
    * - R13
      - The queue manager reports an arrival for a flow whose grant is still in
        the grant FIFO. Treated as the end of service, the unflagged event
@@ -191,9 +193,11 @@ that test.
        its next flow or goes inactive and is re-keyed. Only a flow already
        granted waits for its post-grant event, which then ends the flow
        (specification section 5.4).
-     - test-top-withdraw passes its remove of a committed head under pause
-       and then fails on move, and test-top-flush fails on the time of the
-       flush result (known issues).
+     - test-top-withdraw's removes, moves and flushes of committed heads
+       match the model, and the test fails on a tenant released late and a
+       tenant waiting at its end. test-top-flush posts its result in time
+       and fails on a release bound and the same end check (known issues,
+       not analysed).
    * - R16
      - A flow is moved from a tenant whose V_t is far ahead of the new
        tenant's. It keeps its old finish tag, so it waits until the new V_t
@@ -204,8 +208,10 @@ that test.
        its start tag is computed. A tenant that changes class is rebased the
        same way against V_c, and an added flow starts at its tenant's V_t
        (specification section 6.12).
-     - test-top-move and test-top-inflight-cmd fail, because move is not
-       built (known issues).
+     - The rebase and class-change parts of test-top-move match the model.
+       test-top-move and test-top-inflight-cmd fail on the move of a flow in
+       service, whose rebase at the post-grant event is not built (known
+       issues).
    * - R17
      - Successive winners of one class lie in different sublists of one parent
        with mixed weights. Each class decision depends on the previous one's
@@ -436,3 +442,37 @@ that test.
      - The new sublist is inserted first, and the freed slot number is
        raised when it lies after the push target.
      - test-olist-side-push passes.
+   * - R37
+     - The post-grant event of a deferred tenant's flow is visible in cycle
+       v, and a decision in a later cycle reserves its refill entry before
+       the event job does. The refill outcomes then leave out of order.
+     - Serious
+     - A post-grant event takes its refill entry in logical order when its
+       flow is looked up, and fills it or marks it void later.
+     - test-top-deferral, test-top-dominant-2of3 and
+       test-top-dominant-10of11 pass, with the assertions on the held entry.
+   * - R38
+     - An activation in the event lane is tagged against V_c while the
+       previous decision's class charge has not yet left the sequencer, so
+       its start tag misses that charge.
+     - Serious
+     - The lane is held while a decision is in flight up to its class
+       charge.
+     - test-top-dv-lag and test-top-class pass.
+   * - R39
+     - A decision chooses tenant T while an older lane job is still tagging
+       or pushing a flow of T, so T's refill charges V_t or chooses its head
+       without that flow.
+     - Serious
+     - T's refill charges V_t only after the job's flow tag and chooses only
+       after the job's flow push.
+     - test-top-stress and test-top-random-mixed pass, with assertions on
+       the order.
+   * - R40
+     - A younger sequencer job pushes into the tenant list or the release
+       list ahead of an older lane job, so equal ranks leave in the wrong
+       order.
+     - Serious
+     - A lane job that may list a tenant or push into the release list
+       holds the sequencer, and younger lane pushes wait for older ones.
+     - Assertions on the lane order, in every top-level test.

@@ -110,35 +110,34 @@ runs in make test and is reported there without failing the run.
        cycles, or of more than 2,047 cycles for a job, can therefore place a
        due cycle or a release time wrongly. An assertion bounds the lag at
        2^24 cycles.
-   * - Move flow and class change not built
-     - CMD_MOVE_FLOW runs every check of specification section 5.3 and then
-       completes with CMD_ERR_OPCODE and changes nothing, also for a move to
-       the flow's own tenant, which the specification completes with CMD_OK.
-       A configure tenant that changes a configured tenant's class stops the
-       simulation on an assertion, because the class rebase is not built.
-       Remove, set flow weight and rate, set tenant weight and rate and
-       flush are built in the sequencer's command job (nmt_sched_cmd.sv).
-       The move cases of the design review (R12, R16) are not exercised,
-       and test-top-equal-ranks-cmd fails on its move while its built part,
-       test-top-equal-ranks, passes.
-   * - Flush result time
-     - A flush walks the tenant's flow links at about 6 cycles a flow, plus
-       one EXTRACT for each listed flow, and starts only when the sequencer
-       reaches the command, so a 1,024-flow flush posts its result later
-       than test-top-flush polls for it.
+   * - Move of a flow in service or waiting
+     - CMD_MOVE_FLOW is built for idle, listed, parked and committed-head
+       flows, with the rebase of specification section 6.12, and the class
+       change of a configured tenant with its rebase and class lists. For a
+       flow in service or waiting only the part at E is built: the flow's
+       links, weight sums and flow counts move and its record is marked. The
+       rebase and the change of tenant at its post-grant event or release
+       are not built, so the flow is granted on in its old tenant.
+       test-top-move (its in-flight part only) and test-top-inflight-cmd fail
+       on this.
+   * - Move tenant in the weight field
+     - The command effect interface between nmt_ctl and nmt_sched has no
+       second tenant field, so a move carries its new tenant in the inverse
+       weight field.
+   * - Starvation alarm on a class change
+     - A class change that lists a tenant into an empty class does not start
+       that class's age count. Not tested.
    * - Command unit file size
-     - nmt_sched_cmd.sv holds about 730 lines and is not split.
-   * - test-top-inflight-cmd, test-top-stress-cmd, test-top-move, test-top-cmd-states, test-top-withdraw
-     - Fail at their first move, which completes with CMD_ERR_OPCODE where
-       the specification gives CMD_OK (move not built). Their removes,
-       reweights, re-rates and flushes before that point match the model.
-       test-top-cmd-states also fails on the weight of a listed tenant
-       (status 0x6), on a paced flow decided 59 cycles after its release
-       bound, and at its end-of-test backlog check. These have not been
-       analysed.
-   * - test-top-flush
-     - Fails because the flush result comes later than the test polls for
-       it (flush result time, above).
+     - nmt_sched_cmd.sv holds about 700 lines of logic after the flush walk
+       was split off (nmt_sched_cmd_flush.sv), and nmt_ctl.sv about 910
+       lines. Neither is split further.
+   * - test-top-cmd-states, test-top-flush, test-top-withdraw
+     - test-top-cmd-states and test-top-flush fail on a paced flow decided
+       58 to 59 cycles after its release bound, test-top-withdraw on a
+       tenant released 24 cycles late, and test-top-flush and
+       test-top-withdraw on a tenant still waiting at the end of the test.
+       Their commands and grants otherwise match the model. These have not
+       been analysed.
    * - test-release-engine-group, test-release-engine-tenant
      - Fail. With the list engine RTL the unit takes only part of a
        one-group burst (1,024 flows, or 64 tenants, due in one ns) before
@@ -232,18 +231,20 @@ runs in make test and is reported there without failing the run.
        wide rows give generated functions that take several times longer to
        compile at -O2.
    * - Mutant table
-     - The table holds 37 rows. Rows m002, m006, m007, m008, m011, m036, m037,
-       m038 and m042 left it because their lines are gone, and their ids are
-       retired. m042 survived because the register on its line duplicated the
-       divider's held result, and the register was then removed from the
-       design, so its line is gone. m017 is waived as equivalent, with its
-       reason in dv/mutants/waivers.tsv, and m021 is proved equivalent by eqy
-       in every make mutants run. The rows of nmt_ctl and nmt_sched are
+     - The table holds 36 rows. Rows m002, m006, m007, m008, m011, m036, m037,
+       m038, m042 and m050 left it because their lines are gone, and their
+       ids are retired. m042 survived because the register on its line
+       duplicated the divider's held result, and the register was then
+       removed from the design, so its line is gone. m050's line moved into
+       the event lane with other names. m017 is waived as equivalent, with
+       its reason in dv/mutants/waivers.tsv, and m021 is proved equivalent by
+       eqy in every make mutants run. The rows of nmt_ctl and nmt_sched are
        checked by top-level tests. They share one copy of the design, each
        behind a run-time number, so that one top testbench build serves
-       them, and m050, whose line is the middle of a condition that cannot
-       be rewritten that way, builds its own. No new rows were drawn for the
-       command unit (nmt_sched_cmd.sv) or the split engine modules.
+       them, and that build runs beside the rows with copies of their own.
+       No new rows were drawn for the event lane (nmt_sched_events.sv), the
+       command unit (nmt_sched_cmd.sv, nmt_sched_cmd_flush.sv) or the split
+       engine modules.
    * - Gate-level test
      - Not written. The routed netlist of make pnr has not been simulated
        from unknown state in Icarus.

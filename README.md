@@ -24,17 +24,17 @@ The block is under construction. Events, commands and completions enter
 through `rtl/nmt_top.sv` and grants leave it at both build sizes, checked
 grant by grant against the C reference model by the top-level tests, with
 pacing and tenant shaping through the release list. The main path is exact
-but slow: the scheduler applies inputs and decisions in logical order, with
-refills beside it, and the list engine runs the first step of its forwarding
-pipeline. `doc/known_issues.rst` lists every feature not yet built, every
+but slow: the scheduler applies commands, refill outcomes and decisions in
+logical order, with events and refills in units beside it, and the list
+engine runs the first steps of its forwarding pipeline. `doc/known_issues.rst` lists every feature not yet built, every
 failing test and every missed target.
 
 | Unit | State |
 |---|---|
 | nmt_evt | Built, in the top; events checked and coalesced in their visibility cycle |
-| nmt_sched | Built, in the top; logical-order sequencer with a refill unit beside it (no decision pipeline yet) |
-| nmt_ctl | Built, in the top; configure tenant, add and remove flow, flow and tenant weight and rate, and flush have effects (in the scheduler's command job); move flow is refused |
-| nmt_olist, nmt_pool | Built, in the top as flow and tenant lists and in the release list, own testbench against a C sorted-list model and SymbiYosys proofs at small sizes; held descriptors and dirty sublists with one compare lane |
+| nmt_sched | Built, in the top; logical-order sequencer with an event lane and a refill unit beside it (no decision pipeline yet) |
+| nmt_ctl | Built, in the top; every command has its effect (in the scheduler's command job), except the rebase of a moved flow in service or waiting at its post-grant event or release |
+| nmt_olist, nmt_pool | Built, in the top as flow and tenant lists and in the release list, own testbench against a C sorted-list model and SymbiYosys proofs at small sizes; held descriptors and dirty sublists with one compare lane, PUSH_DEQ in one pass |
 | nmt_release | Built, in the top, own testbench |
 | nmt_csr, nmt_root, nmt_flowtab, nmt_vtime, nmt_shaper | Built, in the top, unit tests |
 | nmt_ram_1r1w, nmt_fifo, nmt_sync | Built, unit tests |
@@ -68,8 +68,8 @@ slot for the block.
 
 | Figure | Target | Result |
 |---|---|---|
-| Block grants per slot, 4,096 flows over 64 tenants | `make rate-top` | 0.0219 uniform, 0.0218 one tenant, 0.0219 dominant, target 1.0 missed |
-| Block grants per slot, a quarter of the flows paced | `make rate-top-paced` | 0.0202, target 1.0 missed |
+| Block grants per slot, 4,096 flows over 64 tenants | `make rate-top` | 0.0226 uniform, 0.0226 one tenant, 0.0226 dominant, target 1.0 missed |
+| Block grants per slot, a quarter of the flows paced | `make rate-top-paced` | 0.0208, target 1.0 missed |
 | Block grants in a window of coalesced events, 64 flows | `make rate-evt-coalesced` | 122 grants, evt_ready never low |
 | List-engine operations per cycle, one parent, mixed weights | `make rate-olist` | 0.048, target 0.5 missed |
 | List-engine operations per cycle, one parent, clamp-heavy | `make rate-olist` | 0.050, target 0.5 missed |
@@ -81,7 +81,7 @@ slot for the block.
 | Register file, slow corner after synthesis | `make synth-unit-csr` | 33,813 cells, +714.0 ps |
 | Tag unit (64 tenants), slow corner after synthesis | `make synth-unit-vtime` | 65,191 cells, +668 ps |
 | Shaper unit (64 tenants), slow corner after synthesis | `make synth-unit-shaper` | 53,412 cells, +837 ps |
-| Planted faults | `make mutants` | 37 rows. Last full run (before the last line moves): 34 killed, m017 waived, m021 proved equivalent by eqy; the top-level rows ran in one shared build (m050 in its own). m049, whose line had moved, was killed in the shared build in an earlier run of this landing |
+| Planted faults | `make mutants` | 36 rows; the result of the last run is given in the closing note of each landing and in doc/known_issues.rst |
 
 `make synth` and `make pnr` were last run on a build whose top held only the
 register file and the root (14,682 cells after synthesis, and a routed layout
