@@ -75,13 +75,13 @@ $(BUILD)/elab/top_%.ok: FORCE syn/elab.tcl
 # Tests that fail on the current design stay in the suite. Each one listed
 # here must have an entry in doc/known_issues.rst, and a listed test that
 # starts to pass fails the run so that the list stays true.
-KNOWN_FAIL := test-top-visibility test-top-reset-traffic-paced test-top-equal-ranks-cmd \
+KNOWN_FAIL := test-top-visibility test-top-reset-traffic-paced \
               test-release-engine-group test-release-engine-tenant \
               test-top-cmd-states \
               test-top-withdraw test-top-move test-top-flush \
               test-top-pace-alone test-top-pace-idle test-top-shape-range test-top-shape-long \
               test-top-release-wrap test-top-pace-random rate-top-paced \
-              test-top-stress-cmd test-top-inflight-cmd test-top-defer-paced \
+              test-top-inflight-cmd test-top-defer-paced \
               test-top-refill-exact test-top-meet-cycle
 
 # The listed tests run side by side once the others are through, so that

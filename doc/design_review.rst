@@ -85,8 +85,8 @@ that test.
      - Serious
      - A location table holds each listed entry's sublist, written on push,
        split and borrow, so EXTRACT reads one row.
-     - test-olist-equal and test-top-equal-ranks pass. test-top-equal-ranks-cmd
-       fails, because reweight and move are not built (known issues).
+     - test-olist-equal, test-top-equal-ranks and test-top-equal-ranks-cmd
+       pass.
    * - R6
      - The grant FIFO is empty, the queue manager answers in the next cycle,
        and a stalled refill delays the in-service mark. The post-grant event

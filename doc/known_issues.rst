@@ -46,13 +46,15 @@ runs in make test and is reported there without failing the run.
    * - Release bound
      - Missed. A paced flow or shaped tenant is decided 20 to 330 cycles after
        the bound of specification section 6.11 (about 13 cycles after its
-       visibility cycle with k = 0), because the sequencer takes 43 to 71
+       visibility cycle with k = 0), because the sequencer takes 37 to 72
        cycles from a release's visibility to the decision that grants it
-       (test-top-pace-alone, the same before and after the event lane) and
-       more while other inputs wait. test-top-pace-alone, test-top-pace-idle,
+       (test-top-pace-alone, test-top-withdraw, test-top-flush and
+       test-top-cmd-states, with test-top-pace-alone giving the same figures
+       before and after the event lane) and more while other inputs wait. test-top-pace-alone, test-top-pace-idle,
        test-top-shape-range, test-top-shape-long, test-top-release-wrap,
-       test-top-pace-random, test-top-reset-traffic-paced and rate-top-paced
-       fail on this check alone, and their grants match the model. A tenant
+       test-top-pace-random, test-top-reset-traffic-paced, rate-top-paced,
+       test-top-withdraw, test-top-flush and test-top-cmd-states fail on this
+       check alone, and their grants match the model. A tenant
        shaped at 400 Gb/s reaches about 96 Gb/s at the reset increment in
        test-top-shape-range, limited by the decision rate.
    * - test-top-visibility
@@ -131,13 +133,6 @@ runs in make test and is reported there without failing the run.
      - nmt_sched_cmd.sv holds about 700 lines of logic after the flush walk
        was split off (nmt_sched_cmd_flush.sv), and nmt_ctl.sv about 910
        lines. Neither is split further.
-   * - test-top-cmd-states, test-top-flush, test-top-withdraw
-     - test-top-cmd-states and test-top-flush fail on a paced flow decided
-       58 to 59 cycles after its release bound, test-top-withdraw on a
-       tenant released 24 cycles late, and test-top-flush and
-       test-top-withdraw on a tenant still waiting at the end of the test.
-       Their commands and grants otherwise match the model. These have not
-       been analysed.
    * - test-release-engine-group, test-release-engine-tenant
      - Fail. With the list engine RTL the unit takes only part of a
        one-group burst (1,024 flows, or 64 tenants, due in one ns) before

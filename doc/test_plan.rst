@@ -54,8 +54,9 @@ Group                       Status
 ``test-model-*``            Run in make test (fluid, bucket, ref, random, dpi)
 ``test-top-*``              The tests of sections 4 and 7 that are named with a
                             make target run in make test against the reference
-                            model. Tests that move a flow fail until move is
-                            built (known issues)
+                            model. Tests that move a flow in service fail
+                            until its rebase at the post-grant event is built
+                            (known issues)
 ``formal-*``                formal-pool, formal-olist-dec and formal-olist pass
                             outside make test, formal-sim runs in it, and
                             formal-sim-push-early fails outside the engine's

@@ -323,6 +323,9 @@ class nmt_test_cmd_flush extends nmt_cmd_test_base;
     spare_block  = block + 1024;
     full_tenant();
     waiting_states();
+    // The tenant flushed while waiting stays in the release list until its
+    // release, about 15,600 cycles after its last grant.
+    env.cycles(16_000);
     close_checks(1'b1);
   endtask
 

@@ -172,6 +172,9 @@ class nmt_test_cmd_withdraw extends nmt_cmd_test_base;
               32'h0100_0000, 32'h0100_0000, 64);
     collect();
     foreach (actions[a]) waiting_tenant(actions[a]);
+    // The tenant flushed while waiting stays in the release list until its
+    // release, about 15,700 cycles after its last grant.
+    env.cycles(16_000);
     close_checks(1'b1);
   endtask
 
