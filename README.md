@@ -81,7 +81,7 @@ slot for the block.
 | Register file, slow corner after synthesis | `make synth-unit-csr` | 33,813 cells, +714.0 ps |
 | Tag unit (64 tenants), slow corner after synthesis | `make synth-unit-vtime` | 65,191 cells, +668 ps |
 | Shaper unit (64 tenants), slow corner after synthesis | `make synth-unit-shaper` | 53,412 cells, +837 ps |
-| Planted faults | `make mutants` | 36 rows; the result of the last run is given in the closing note of each landing and in doc/known_issues.rst |
+| Planted faults | `make mutants` | 36 rows; the target fails unless every row is killed by its test, proved equivalent by eqy (m021) or waived (m017) |
 
 `make synth` and `make pnr` were last run on a build whose top held only the
 register file and the root (14,682 cells after synthesis, and a routed layout
