@@ -4,7 +4,8 @@
 EVT_BUILD  := $(BUILD)/evt
 EVT_VFLAGS := --binary --timing --assert --build-jobs 1 -CFLAGS -O2 \
               --x-assign unique --x-initial unique
-EVT_FILES  := rtl/nmt_pkg.sv rtl/sched/nmt_sched_pkg.sv -f rtl/common/common.f \
+EVT_FILES  := rtl/nmt_pkg.sv rtl/vtime/nmt_vtime_pkg.sv rtl/shaper/nmt_shaper_pkg.sv \
+              rtl/sched/nmt_sched_pkg.sv -f rtl/common/common.f \
               rtl/sched/nmt_evt_bits.sv rtl/sched/nmt_evt_classify.sv \
               dv/evt/nmt_evt_classify_tb.sv
 
