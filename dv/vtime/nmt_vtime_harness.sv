@@ -27,6 +27,7 @@ module nmt_vtime_harness
     input  logic                     req_new_backlog[PORTS],
     input  logic                     req_clamp      [PORTS],
     input  logic         [CTX_W-1:0] req_ctx        [PORTS],
+    input  vtime_product_t           req_product    [PORTS],
 
     // Responses
     output logic                  rsp_valid     [PORTS],
@@ -38,7 +39,8 @@ module nmt_vtime_harness
     output key_t                  rsp_finish_key[PORTS],
 
     // Status
-    output tag_t class_vtime[CLASSES],
+    output tag_t class_vtime [CLASSES],
+    output tag_t class_window[CLASSES][VT_WINDOW],
     output logic init_done
 );
 
@@ -64,6 +66,7 @@ module nmt_vtime_harness
     assign vt[p].req_new_backlog = req_new_backlog[p];
     assign vt[p].req_clamp       = req_clamp[p];
     assign vt[p].req_ctx         = req_ctx[p];
+    assign vt[p].req_product     = req_product[p];
     assign rsp_valid[p]          = vt[p].rsp_valid;
     assign rsp_op[p]             = vt[p].rsp_op;
     assign rsp_ctx[p]            = vt[p].rsp_ctx;
@@ -73,7 +76,8 @@ module nmt_vtime_harness
     assign rsp_finish_key[p]     = vt[p].rsp_finish_key;
   end
 
-  assign class_vtime = vt[0].class_vtime;
+  assign class_vtime  = vt[0].class_vtime;
+  assign class_window = vt[0].class_window;
   assign init_done   = vt[0].init_done;
 
   nmt_vtime #(

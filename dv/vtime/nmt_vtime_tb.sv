@@ -29,6 +29,10 @@ module nmt_vtime_tb;
     input int parent
   );
   import "DPI-C" function longint unsigned vt_ref_class_vtime(input int c);
+  import "DPI-C" function longint unsigned vt_ref_class_window(
+    input int c,
+    input int w
+  );
   import "DPI-C" function longint unsigned vt_ref_hits(input int path);
   import "DPI-C" function void vt_ref_op(
     input  int              op,
@@ -42,6 +46,7 @@ module nmt_vtime_tb;
     input  int unsigned     key,
     input  int              new_backlog,
     input  int              clamp_head,
+    input  longint unsigned product,
     output longint unsigned start,
     output longint unsigned finish
   );
@@ -65,6 +70,7 @@ module nmt_vtime_tb;
   logic                     req_new_backlog[  PORTS];
   logic                     req_clamp      [  PORTS];
   logic         [CTX_W-1:0] req_ctx        [  PORTS];
+  vtime_product_t           req_product    [  PORTS];
   logic                     rsp_valid      [  PORTS];
   vtime_op_e                rsp_op         [  PORTS];
   logic         [CTX_W-1:0] rsp_ctx        [  PORTS];
@@ -73,6 +79,7 @@ module nmt_vtime_tb;
   key_t                     rsp_start_key  [  PORTS];
   key_t                     rsp_finish_key [  PORTS];
   tag_t                     class_vtime    [CLASSES];
+  tag_t                     class_window   [CLASSES] [VT_WINDOW];
   logic                     init_done;
 
   nmt_vtime_harness #(
@@ -96,6 +103,7 @@ module nmt_vtime_tb;
       .req_new_backlog(req_new_backlog),
       .req_clamp      (req_clamp),
       .req_ctx        (req_ctx),
+      .req_product    (req_product),
       .rsp_valid      (rsp_valid),
       .rsp_op         (rsp_op),
       .rsp_ctx        (rsp_ctx),
@@ -104,6 +112,7 @@ module nmt_vtime_tb;
       .rsp_start_key  (rsp_start_key),
       .rsp_finish_key (rsp_finish_key),
       .class_vtime    (class_vtime),
+      .class_window   (class_window),
       .init_done      (init_done)
   );
 
@@ -130,6 +139,15 @@ module nmt_vtime_tb;
   int unsigned hot_tenants [    3];
   int unsigned same_cycle;
   int unsigned after_lower;
+  int unsigned all_ports;
+  int unsigned landings;
+  int unsigned window_checks;
+
+  // Class windows expected from a cycle on, keyed by the cycle count that the
+  // sampling process reads in that cycle
+  typedef tag_t window_t[CLASSES][VT_WINDOW];
+  window_t     window_due  [int unsigned];
+  window_t     window_expected;
 
   // Outputs are sampled on the falling edge, clear of the flops' update.
   always @(negedge clk) begin
@@ -137,6 +155,25 @@ module nmt_vtime_tb;
     if (cycle > WATCHDOG) begin
       $display("vtime seed %0d: FAIL, watchdog at cycle %0d", seed, cycle);
       $fatal(1, "watchdog");
+    end
+    if (window_due.exists(cycle)) begin
+      if (window_due[cycle] != window_expected) landings++;
+      window_expected = window_due[cycle];
+      window_due.delete(cycle);
+    end
+    if (rst_n && init_done) begin
+      window_checks++;
+      for (int c = 0; c < CLASSES; c++) begin
+        for (int w = 0; w < VT_WINDOW; w++) begin
+          if (class_window[c][w] != window_expected[c][w]) begin
+            errors++;
+            if (errors < 20) begin
+              $display("ERROR: cycle %0d class %0d window %0d %h, expected %h", cycle, c, w,
+                       class_window[c][w], window_expected[c][w]);
+            end
+          end
+        end
+      end
     end
     for (int p = 0; p < PORTS; p++) begin
       if (rst_n && rsp_valid[p]) begin
@@ -249,6 +286,17 @@ module nmt_vtime_tb;
     endcase
   endfunction
 
+  function automatic vtime_product_t pick_product();
+    case (pick(
+        4
+    ))
+      0:       return '0;
+      1:       return '1;
+      2:       return vtime_product_t'(random64());
+      default: return vtime_product_t'(pick(1 << 30));
+    endcase
+  endfunction
+
   function automatic int unsigned pick_tenant(int unsigned hot_share);
     if (pick(100) < hot_share) return hot_tenants[pick(3)];
     return pick(NUM_TENANTS);
@@ -271,6 +319,7 @@ module nmt_vtime_tb;
     req_new_backlog[p] <= 1'b0;
     req_clamp[p]       <= 1'b0;
     req_ctx[p]         <= '0;
+    req_product[p]     <= '0;
   endtask
 
   task automatic idle_request();
@@ -282,6 +331,10 @@ module nmt_vtime_tb;
     idle_request();
     repeat (cycles) @(posedge clk);
     for (int p = 0; p < PORTS; p++) expected_q[p].delete();
+    window_due.delete();
+    for (int c = 0; c < CLASSES; c++) begin
+      for (int w = 0; w < VT_WINDOW; w++) window_expected[c][w] = '0;
+    end
     vt_ref_reset(NUM_TENANTS);
     rst_n <= 1'b1;
     @(posedge clk);
@@ -314,6 +367,8 @@ module nmt_vtime_tb;
         2:       value = random64();
         default: value = 64'h0000_ffff_ff00_0000 + random64() % (64'd1 << 34);
       endcase
+      // The first hot tenant sits just below the tag wrap
+      if (t == hot_tenants[0]) value = 64'hffff_ffff_ffff_ffff - (64'(pick(1 << 20)) << 16);
       preload_value[t] = value;
       vt_ref_poke(t, value);
     end
@@ -324,9 +379,13 @@ module nmt_vtime_tb;
   // One cycle of requests. A port may copy the parent of a lower port, or of
   // the port below it in the cycle before, so that requests on one tenant or
   // class meet in one cycle and back to back.
-  int unsigned last_level [PORTS];
-  int unsigned last_parent[PORTS];
-  logic        last_issued[PORTS];
+  int unsigned last_level      [PORTS];
+  int unsigned last_parent     [PORTS];
+  logic        last_issued     [PORTS];
+
+  // The highest port carries only class charges with their product, as the
+  // decision path does
+  logic        decision_charges;
 
   task automatic issue(int unsigned hot_share, int unsigned class_share, int unsigned port_share,
                        int unsigned same_share);
@@ -335,6 +394,8 @@ module nmt_vtime_tb;
     int                      level [PORTS];
     int unsigned             parent[PORTS];
     int                      any;
+    int unsigned             accept_cycle;
+    window_t                 window;
 
     any = 0;
     for (int p = 0; p < PORTS; p++) begin
@@ -349,7 +410,7 @@ module nmt_vtime_tb;
       end
       any++;
       level[p] = (pick(100) < class_share) ? VT_CLASS : VT_TENANT;
-      op = pick(5);
+      op = pick(6);
       parent[p] = (level[p] == VT_CLASS) ? ((pick(4) != 0) ? pick(2) : pick(CLASSES)) :
           pick_tenant(hot_share);
       if (pick(100) < same_share) begin
@@ -363,8 +424,14 @@ module nmt_vtime_tb;
           parent[p] = last_parent[source-1];
         end
       end
+      if (decision_charges && p == PORTS - 1) begin
+        level[p]  = VT_CLASS;
+        parent[p] = pick(2);
+        op        = VT_CHARGE_PRODUCT;
+      end
       parent_new = (level[p] == VT_CLASS) ? pick(CLASSES) : pick_tenant(hot_share);
       if (level[p] == VT_CLASS && op == VT_CLAMP) op = VT_CHARGE;
+      if (level[p] == VT_TENANT && op == VT_CHARGE_PRODUCT) op = VT_CHARGE;
       vtime  = vt_ref_peek(level[p], parent[p]);
       ctx[p] = CTX_W'($urandom);
 
@@ -381,9 +448,21 @@ module nmt_vtime_tb;
       req_new_backlog[p] <= pick(4) != 0;
       req_clamp[p]       <= pick(2) != 0;
       req_ctx[p]         <= ctx[p];
+      req_product[p]     <= pick_product();
     end
     @(posedge clk);
     while (!req_ready[0]) @(posedge clk);
+    accept_cycle = cycle;
+
+    // Three ports on one tenant
+    if (PORTS >= 3) begin
+      int meet;
+      meet = 1;
+      for (int p = 0; p < PORTS; p++) begin
+        if (!issued[p] || level[p] != VT_TENANT || parent[p] != parent[0]) meet = 0;
+      end
+      all_ports += meet;
+    end
 
     // Coincidences on one parent
     for (int p = 1; p < PORTS; p++) begin
@@ -409,13 +488,19 @@ module nmt_vtime_tb;
       last_parent[p] = parent[p];
       vt_ref_op(int'(req_op[p]), int'(req_level[p]), int'(req_parent[p]), int'(req_parent_new[p]),
                 req_tag[p], int'(req_len[p]), req_inv_weight[p], req_sigma[p], int'(req_key[p]),
-                int'(req_new_backlog[p]), int'(req_clamp[p]), start, finish);
+                int'(req_new_backlog[p]), int'(req_clamp[p]), 64'(req_product[p]), start, finish);
       exp.op     = req_op[p];
       exp.ctx    = ctx[p];
       exp.start  = start;
       exp.finish = finish;
       expected_q[p].push_back(exp);
     end
+
+    // Class history as the sampling process must see it after the landing
+    for (int c = 0; c < CLASSES; c++) begin
+      for (int w = 0; w < VT_WINDOW; w++) window[c][w] = vt_ref_class_window(c, w);
+    end
+    window_due[accept_cycle+VT_CLASS_LANDING-1] = window;
   endtask
 
   task automatic drain_and_compare();
@@ -466,6 +551,10 @@ module nmt_vtime_tb;
     errors      = 0;
     same_cycle  = 0;
     after_lower = 0;
+    all_ports   = 0;
+    landings    = 0;
+    window_checks = 0;
+    decision_charges = 1'b0;
     for (int p = 0; p < PORTS; p++) last_issued[p] = 1'b0;
     rst_n = 1'b0;
     for (int h = 0; h < 3; h++) hot_tenants[h] = pick(NUM_TENANTS);
@@ -499,6 +588,17 @@ module nmt_vtime_tb;
       "ports": begin
         preload();
         run_ops(ops, 90, 30, 0, 100, 60);
+        if (PORTS >= 3 && all_ports == 0) begin
+          $display("ERROR: three ports never met on one tenant");
+          errors++;
+        end
+      end
+      // Class charges with their product on the highest port, beside class
+      // and tenant requests on the others, with the landing checked
+      "class": begin
+        preload();
+        decision_charges = 1'b1;
+        run_ops(ops, 90, 60, 5, 100, 60);
       end
       default: begin
         $display("vtime seed %0d: FAIL, unknown scenario %s", seed, scenario);
@@ -518,14 +618,19 @@ module nmt_vtime_tb;
                same_cycle, after_lower);
       errors++;
     end
+    if (landings == 0 || window_checks == 0) begin
+      $display("ERROR: no class charge landed (%0d landings, %0d cycles checked)", landings,
+               window_checks);
+      errors++;
+    end
     if (errors != 0 || checked == 0) begin
       $display("vtime seed %0d: FAIL, %0d errors in %0d responses", seed, errors, checked);
       $fatal(1, "mismatch");
     end
     $display(
-        "vtime %s seed %0d: PASS, %0d ports, %0d responses checked (%0d later, %0d head clamps, %0d key wraps, %0d class clamps, %0d tag wraps, %0d same-cycle and %0d back-to-back meetings)",
+        "vtime %s seed %0d: PASS, %0d ports, %0d responses checked (%0d later, %0d head clamps, %0d key wraps, %0d class clamps, %0d tag wraps, %0d same-cycle, %0d back-to-back and %0d all-port meetings, %0d class landings)",
         scenario, seed, PORTS, checked, vt_ref_hits(0), vt_ref_hits(2), vt_ref_hits(3),
-        vt_ref_hits(4), vt_ref_hits(5), same_cycle, after_lower);
+        vt_ref_hits(4), vt_ref_hits(5), same_cycle, after_lower, all_ports, landings);
     $display("1 tests passed");
     $finish;
   end

@@ -11,9 +11,10 @@ VTIME_VFLAGS := --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-l
                 --top-module nmt_vtime_tb \
                 -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O2 OPT_GLOBAL=-O2" -CFLAGS -O2
 
-# Builds: reduced and full tenant count with two ports, and one port
-VTIME_PARAMS_reduced := -GNUM_TENANTS=64 -GPORTS=2
-VTIME_PARAMS_full    := -GNUM_TENANTS=1024 -GPORTS=2
+# Builds: reduced and full tenant count with three ports, two ports and one
+VTIME_PARAMS_reduced := -GNUM_TENANTS=64 -GPORTS=3
+VTIME_PARAMS_full    := -GNUM_TENANTS=1024 -GPORTS=3
+VTIME_PARAMS_dual    := -GNUM_TENANTS=64 -GPORTS=2
 VTIME_PARAMS_single  := -GNUM_TENANTS=64 -GPORTS=1
 
 # name : build : scenario : seed : operations
@@ -23,6 +24,8 @@ VTIME_TESTS := random-1:reduced:random:1:20000 \
                reset:reduced:reset:4:20000 \
                full:full:random:5:10000 \
                ports:reduced:ports:6:40000 \
+               class:reduced:class:9:20000 \
+               dual-ports:dual:ports:10:20000 \
                single:single:random:7:20000 \
                single-hazard:single:hazard:8:40000
 

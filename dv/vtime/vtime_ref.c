@@ -18,7 +18,7 @@ extern "C" {
 #define KEY_HALF   0x800000u
 #define LEAD_LIMIT ((1ull << 38) + (1ull << 16))
 
-enum { OP_READ, OP_TAG, OP_CHARGE, OP_CLAMP, OP_REBASE };
+enum { OP_READ, OP_TAG, OP_CHARGE, OP_CLAMP, OP_REBASE, OP_CHARGE_PRODUCT };
 enum { LEVEL_TENANT, LEVEL_CLASS };
 
 /* Paths taken, so that a test can show its operands reached every one */
@@ -113,9 +113,15 @@ uint64_t vt_ref_peek(int level, int parent) { return parent_vtime(level, parent)
 
 uint64_t vt_ref_class_vtime(int c) { return class_seen(c); }
 
+/* W(n - 1 - D_V + w), the class value w charges later, or zero */
+uint64_t vt_ref_class_window(int c, int w) {
+  if (class_charges[c] + w <= D_V) return 0;
+  return class_history[c][class_charges[c] + w - 1 - D_V];
+}
+
 void vt_ref_op(int op, int level, int parent, int parent_new, uint64_t tag, int len,
                uint32_t inv_weight, uint32_t sigma, uint32_t key, int new_backlog, int clamp_head,
-               uint64_t *start, uint64_t *finish) {
+               uint64_t product, uint64_t *start, uint64_t *finish) {
   uint64_t v = parent_vtime(level, parent);
 
   switch (op) {
@@ -130,13 +136,16 @@ void vt_ref_op(int op, int level, int parent, int parent_new, uint64_t tag, int 
       return;
     }
     case OP_CHARGE:
+    case OP_CHARGE_PRODUCT:
       if (level == LEVEL_TENANT) {
         tenant_vtime[parent] += sigma_step((uint32_t)len, sigma);
         *start = *finish = tenant_vtime[parent];
       } else {
+        /* The product form carries L x sigma with the request */
+        uint64_t step = op == OP_CHARGE_PRODUCT ? product : sigma_step((uint32_t)len, sigma);
         uint64_t c = clamp(class_seen(parent), key);
         if (later_of(class_newest(parent), c) != class_newest(parent)) hits[HIT_CLASS_CLAMP]++;
-        uint64_t w = later_of(class_newest(parent), c) + sigma_step((uint32_t)len, sigma);
+        uint64_t w = later_of(class_newest(parent), c) + step;
         class_push(parent, w);
         *start = *finish = w;
       }

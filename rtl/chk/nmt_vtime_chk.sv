@@ -60,9 +60,9 @@ module nmt_vtime_chk
 
     a_request_legal :
     assert property (@(posedge clk) disable iff (!rst_n)
-        accept |-> (vt[p].req_op <= VT_REBASE) &&
+        accept |-> (vt[p].req_op <= VT_CHARGE_PRODUCT) &&
         ((vt[p].req_level == VT_TENANT) ?
-         (int'(vt[p].req_parent) < NUM_TENANTS) &&
+         (int'(vt[p].req_parent) < NUM_TENANTS) && (vt[p].req_op != VT_CHARGE_PRODUCT) &&
          ((vt[p].req_op != VT_REBASE) || (int'(vt[p].req_parent_new) < NUM_TENANTS)) :
          (int'(vt[p].req_parent) < CLASSES) && (vt[p].req_op != VT_CLAMP) &&
          ((vt[p].req_op != VT_REBASE) || (int'(vt[p].req_parent_new) < CLASSES))))
@@ -101,6 +101,10 @@ module nmt_vtime_chk
     c_rebase :
     cover property (@(posedge clk) disable iff (!rst_n) accept && (vt[p].req_op == VT_REBASE));
 
+    c_charge_product :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        accept && (vt[p].req_op == VT_CHARGE_PRODUCT));
+
     if (p > 0) begin : g_pair
       c_same_cycle :
       cover property (@(posedge clk) disable iff (!rst_n)
@@ -132,6 +136,19 @@ module nmt_vtime_chk
     a_class_monotonic :
     assert property (@(posedge clk) disable iff (!rst_n || !init_done) !advance[TAG_W-1])
     else $error("class %0d virtual time moved back", c);
+
+    a_window_base :
+    assert property (@(posedge clk) disable iff (!rst_n) vt[0].class_window[c][0] == class_vtime[c])
+    else $error("class %0d window does not start at the class value", c);
+
+    for (genvar w = 1; w < VT_WINDOW; w++) begin : g_window
+      tag_t step;
+      assign step = vt[0].class_window[c][w] - vt[0].class_window[c][w-1];
+
+      a_window_order :
+      assert property (@(posedge clk) disable iff (!rst_n || !init_done) !step[TAG_W-1])
+      else $error("class %0d window entry %0d before entry %0d", c, w, w - 1);
+    end
   end
 
 endmodule

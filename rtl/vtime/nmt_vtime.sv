@@ -22,7 +22,7 @@ module nmt_vtime
   localparam int unsigned KEY_LSB = TAG_FRAC_W;
   localparam int unsigned PRODUCT_W = LEN_W + 32;
   localparam int unsigned SIGMA_DROP_W = SIGMA_FRAC_W - TAG_FRAC_W;
-  localparam int unsigned INC_W = PRODUCT_W - SIGMA_DROP_W;
+  localparam int unsigned INC_W = VT_PRODUCT_W;
   localparam int unsigned HISTORY = D_V + 1;
   localparam int unsigned CLASS_W = CLASS_ID_W;
   localparam int unsigned COUNT_W = $clog2(2 * PORTS + 1);
@@ -41,6 +41,19 @@ module nmt_vtime
 
   if (2 * PORTS > HISTORY) begin : g_ports_check
     $error("nmt_vtime: PORTS too large for the class history");
+  end
+
+  if (INC_W != PRODUCT_W - SIGMA_DROP_W) begin : g_product_check
+    $error("nmt_vtime: product width differs from the multiplier");
+  end
+
+  if (VT_PORT_EVENT >= VT_PORT_REFILL || VT_PORT_REFILL >= VT_PORT_DECISION ||
+      VT_PORT_DECISION != VT_PORTS - 1) begin : g_port_order_check
+    $error("nmt_vtime: the decision port must be the last port");
+  end
+
+  if (ST_LOOP + 1 != VT_CLASS_LANDING) begin : g_landing_check
+    $error("nmt_vtime: class landing differs from the update stage");
   end
 
   typedef logic [LOW_W-1:0] low_t;
@@ -71,16 +84,18 @@ module nmt_vtime
   // --------------------------------------------------------------------------
   // Request and control pipeline, one per port
   // --------------------------------------------------------------------------
-  stage_t                  request       [  PORTS];
-  stage_t                  stage_q       [  PORTS] [1:ST_LAST];
-  logic        [CTX_W-1:0] ctx_q         [  PORTS] [1:ST_LAST];
-  logic        [CTX_W-1:0] request_ctx   [  PORTS];
-  len_t                    request_len   [  PORTS];
-  inv_weight_t             request_weight[  PORTS];
-  sigma_t                  request_sigma [  PORTS];
-  logic                    ready;
-  logic                    init_done_q;
-  tag_t                    history_q     [CLASSES] [  HISTORY];
+  stage_t                     request        [  PORTS];
+  stage_t                     stage_q        [  PORTS] [1:ST_LAST];
+  logic           [CTX_W-1:0] ctx_q          [  PORTS] [1:ST_LAST];
+  logic           [CTX_W-1:0] request_ctx    [  PORTS];
+  len_t                       request_len    [  PORTS];
+  inv_weight_t                request_weight [  PORTS];
+  sigma_t                     request_sigma  [  PORTS];
+  vtime_product_t             request_product[  PORTS];
+  vtime_product_t             product_q      [  PORTS] [ 1:ST_PRE];
+  logic                       ready;
+  logic                       init_done_q;
+  tag_t                       history_q      [CLASSES] [  HISTORY];
 
   // Ready and response valid are gated by reset, because the flops behind
   // them clear only at the first reset edge.
@@ -102,23 +117,31 @@ module nmt_vtime
       request[p].clamp       = vt[p].req_clamp;
     end
 
-    assign request_ctx[p]    = vt[p].req_ctx;
-    assign request_len[p]    = vt[p].req_len;
-    assign request_weight[p] = vt[p].req_inv_weight;
-    assign request_sigma[p]  = vt[p].req_sigma;
+    assign request_ctx[p]     = vt[p].req_ctx;
+    assign request_len[p]     = vt[p].req_len;
+    assign request_weight[p]  = vt[p].req_inv_weight;
+    assign request_sigma[p]   = vt[p].req_sigma;
+    assign request_product[p] = vt[p].req_product;
 
     for (genvar c = 0; c < CLASSES; c++) begin : g_class_out
       assign vt[p].class_vtime[c] = history_q[c][D_V];
+      for (genvar w = 0; w < VT_WINDOW; w++) begin : g_window
+        assign vt[p].class_window[c][w] = history_q[c][D_V-w];
+      end
     end
   end
 
   always_ff @(posedge vt[0].clk) begin
     for (int p = 0; p < PORTS; p++) begin
-      stage_q[p][1] <= request[p];
-      ctx_q[p][1]   <= request_ctx[p];
+      stage_q[p][1]   <= request[p];
+      ctx_q[p][1]     <= request_ctx[p];
+      product_q[p][1] <= request_product[p];
       for (int s = 2; s <= ST_LAST; s++) begin
         stage_q[p][s] <= stage_q[p][s-1];
         ctx_q[p][s]   <= ctx_q[p][s-1];
+      end
+      for (int s = 2; s <= ST_PRE; s++) begin
+        product_q[p][s] <= product_q[p][s-1];
       end
     end
     if (!vt[0].rst_n) begin
@@ -134,10 +157,14 @@ module nmt_vtime
     return stage_q[port][stage].valid && (stage_q[port][stage].level == VT_TENANT);
   endfunction
 
+  function automatic logic is_charge(input vtime_op_e op);
+    return (op == VT_CHARGE) || (op == VT_CHARGE_PRODUCT);
+  endfunction
+
   function automatic logic is_class_charge(input port_t port, input int unsigned stage,
                                            input class_id_t class_id);
     return stage_q[port][stage].valid && (stage_q[port][stage].level == VT_CLASS) &&
-        (stage_q[port][stage].op == VT_CHARGE) && (CLASS_W'(stage_q[port][stage].parent) == class_id);
+        is_charge(stage_q[port][stage].op) && (CLASS_W'(stage_q[port][stage].parent) == class_id);
   endfunction
 
   function automatic logic writes_tenant(input port_t port);
@@ -304,7 +331,8 @@ module nmt_vtime
         pending = pending + COUNT_W'(is_class_charge(port_t'(q), ST_PRE, class_id));
       end
       class_clamp_q[p] <= clamp_tag(history_q[class_id][D_V-int'(pending)], stage_q[p][ST_PRE].key);
-      increment_q[p] <= sigma_product[p];
+      increment_q[p] <= (stage_q[p][ST_PRE].op == VT_CHARGE_PRODUCT) ?
+          product_q[p][ST_PRE] : sigma_product[p];
       length_tag_q[p][ST_LOOP] <= weight_product[p];
       for (int s = ST_LOOP + 1; s <= ST_ADD2; s++) begin
         length_tag_q[p][s] <= length_tag_q[p][s-1];
@@ -335,6 +363,7 @@ module nmt_vtime
       tag_t      value;
       tag_t      value_new;
       tag_t      lead;
+      tag_t      clamp_lead;
       logic      later;
       class_id_t class_id;
       class_id_t class_new;
@@ -365,11 +394,12 @@ module nmt_vtime
 
       // Class values, with the charges of lower ports already shifted in
       if (cur.level == VT_CLASS) begin
-        value     = (cur.op == VT_CHARGE) ? history[class_id][0] : history[class_id][D_V];
+        value     = is_charge(cur.op) ? history[class_id][0] : history[class_id][D_V];
         value_new = history[class_new][D_V];
       end
 
       lead                   = cur.tag - value;
+      clamp_lead             = class_clamp_q[p] - value;
       later                  = (lead != '0) && (lead < LEAD_LIMIT);
 
       result[p].old_value    = value;
@@ -387,11 +417,9 @@ module nmt_vtime
         VT_CLAMP: result[p].new_value = clamp_tag(value, cur.key);
         // Both sums are formed beside the compare, so the charge costs one
         // add in this stage.
-        VT_CHARGE: begin
-          tag_t diff;
-          diff                = class_clamp_q[p] - value;
+        VT_CHARGE, VT_CHARGE_PRODUCT: begin
           result[p].new_value = value + TAG_W'(increment_q[p]);
-          if ((cur.level == VT_CLASS) && (diff != '0) && !diff[TAG_W-1]) begin
+          if ((cur.level == VT_CLASS) && (clamp_lead != '0) && !clamp_lead[TAG_W-1]) begin
             result[p].new_value = class_clamp_q[p] + TAG_W'(increment_q[p]);
           end
         end
