@@ -129,6 +129,12 @@ module nmt_shaper_tb;
   int unsigned same_cycle;
   int unsigned after_lower;
 
+  // Scheduler paths: the event port in every cycle and the decision port in
+  // phase 0, decision last on a shared tenant
+  logic        paths;
+  int unsigned phase;
+  int unsigned decision_after_fill;
+
   // Outputs are sampled on the falling edge, clear of the flops' update.
   always @(negedge clk) begin
     cycle <= cycle + 1;
@@ -325,7 +331,6 @@ module nmt_shaper_tb;
       rate      = pick_rate();
       ctx[p]    = CTX_W'($urandom);
       tenant[p] = pick_tenant(hot_share);
-      bucket[p] = op != SH_PACE;
       if (pick(100) < same_share) begin
         int unsigned source;
         source = pick(PORTS);
@@ -333,11 +338,25 @@ module nmt_shaper_tb;
         else if (source > 0 && last_bucket[source-1]) tenant[p] = last_tenant[source-1];
       end
 
+      // Decision port: a fill with the granted length in phase 0 only, on the
+      // tenant of the event port in the same cycle where it has one
+      if (paths && p == SH_PORT_DECISION) begin
+        if (phase != 0) begin
+          issued[p] = 1'b0;
+          idle_port(p);
+          continue;
+        end
+        op = SH_FILL;
+        if (issued[SH_PORT_EVENT] && pick(100) < same_share) tenant[p] = tenant[SH_PORT_EVENT];
+      end
+      bucket[p] = op != SH_PACE;
+
       req_valid[p]       <= 1'b1;
       req_op[p]          <= op;
       req_tenant[p]      <= tenant_id_t'(tenant[p]);
       req_now[p]         <= now;
-      req_len[p]         <= pick_len();
+      req_len[p]         <= (paths && p == SH_PORT_DECISION) ?
+          len_t'(LEN_MIN + pick(LEN_MAX - LEN_MIN + 1)) : pick_len();
       req_rate[p]        <= rate;
       req_inv_rate[p]    <= (op == SH_PACE) ? pick_pacing() : inverse_of(rate);
       req_burst[p]       <= pick_burst();
@@ -348,11 +367,17 @@ module nmt_shaper_tb;
     end
     @(posedge clk);
     while (!req_ready[0]) @(posedge clk);
+    phase = 1 - phase;
 
     // Coincidences of bucket operations on one tenant
     for (int p = 1; p < PORTS; p++) begin
       for (int q = 0; q < p; q++) begin
-        if (bucket[p] && bucket[q] && tenant[p] == tenant[q]) same_cycle++;
+        if (bucket[p] && bucket[q] && tenant[p] == tenant[q]) begin
+          same_cycle++;
+          if (paths && p == SH_PORT_DECISION && req_op[q] == SH_FILL && req_len[q] == 0) begin
+            decision_after_fill++;
+          end
+        end
       end
       if (bucket[p] && last_bucket[p-1] && tenant[p] == last_tenant[p-1]) after_lower++;
     end
@@ -422,6 +447,9 @@ module nmt_shaper_tb;
     now         = '0;
     same_cycle  = 0;
     after_lower = 0;
+    paths       = 1'b0;
+    phase       = 0;
+    decision_after_fill = 0;
     for (int p = 0; p < PORTS; p++) last_bucket[p] = 1'b0;
     rst_n = 1'b0;
     for (int h = 0; h < 3; h++) hot_tenants[h] = pick(NUM_TENANTS);
@@ -444,6 +472,19 @@ module nmt_shaper_tb;
       end
       // Every port on every cycle, mostly on one tenant
       "ports":  run_ops(ops, 90, 10, 10, 0, 100, 60);
+      // Event fills, pacing and commands beside decision charges every slot
+      "paths": begin
+        if (PORTS != SH_PORTS) begin
+          $display("shaper seed %0d: FAIL, the paths scenario needs %0d ports", seed, SH_PORTS);
+          $fatal(1, "ports");
+        end
+        paths = 1'b1;
+        run_ops(ops, 90, 5, 30, 0, 100, 70);
+        if (decision_after_fill == 0) begin
+          $display("ERROR: no decision charge followed an event fill in its own cycle");
+          errors++;
+        end
+      end
       default: begin
         $display("shaper seed %0d: FAIL, unknown scenario %s", seed, scenario);
         $fatal(1, "scenario");
@@ -468,9 +509,9 @@ module nmt_shaper_tb;
       $fatal(1, "mismatch");
     end
     $display(
-        "shaper %s seed %0d: PASS, %0d ports, %0d responses checked, %0d waits, %0d due, %0d saturated, %0d capped, %0d zero, %0d same-cycle and %0d back-to-back meetings",
+        "shaper %s seed %0d: PASS, %0d ports, %0d responses checked, %0d waits, %0d due, %0d saturated, %0d capped, %0d zero, %0d same-cycle and %0d back-to-back meetings, %0d decision charges after an event fill",
         scenario, seed, PORTS, checked, waits, dues, sh_ref_hits(0), sh_ref_hits(1), sh_ref_hits(3
-        ), same_cycle, after_lower);
+        ), same_cycle, after_lower, decision_after_fill);
     $display("1 tests passed");
     $finish;
   end

@@ -23,6 +23,8 @@ SHAPER_TESTS := random-1:reduced:random:1:20000 \
                reset:reduced:reset:4:20000 \
                full:full:random:5:10000 \
                ports:reduced:ports:6:40000 \
+               paths:reduced:paths:9:40000 \
+               paths-full:full:paths:10:10000 \
                single:single:random:7:20000 \
                single-hazard:single:hazard:8:40000
 

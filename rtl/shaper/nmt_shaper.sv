@@ -50,6 +50,10 @@ module nmt_shaper
   localparam int unsigned PORT_W = (PORTS > 1) ? $clog2(PORTS) : 1;
   localparam int unsigned ST_TOKENS_FWD = ST_TOKENS + 1;
 
+  if (SH_PORT_EVENT >= SH_PORT_DECISION || SH_PORT_DECISION != SH_PORTS - 1) begin : g_port_order_check
+    $error("nmt_shaper: the decision port must be the last port");
+  end
+
   typedef logic signed [CALC_W-1:0] calc_t;
   typedef logic [PORT_W-1:0] port_t;
 

@@ -22,4 +22,8 @@ package nmt_shaper_pkg;
   localparam int unsigned SH_LATENCY = 25;
   localparam int unsigned SH_PORTS = 2;
 
+  // Ports of the scheduler paths, in the order of requests of one cycle
+  localparam int unsigned SH_PORT_EVENT = 0;
+  localparam int unsigned SH_PORT_DECISION = 1;
+
 endpackage
