@@ -5,8 +5,9 @@ module nmt_flowtab_harness
   import nmt_pkg::*;
   import nmt_flowtab_pkg::*;
 #(
-    parameter int unsigned NUM_FLOWS   = FLOWS,
-    parameter int unsigned NUM_TENANTS = TENANTS
+    parameter int unsigned NUM_FLOWS     = FLOWS,
+    parameter int unsigned NUM_TENANTS   = TENANTS,
+    parameter bit          RECORD_READ_2 = 1'b1
 ) (
     input  logic clk,
     input  logic rst_n,
@@ -23,6 +24,10 @@ module nmt_flowtab_harness
     output flow_status_t evt_lookup_rsp_status,
     output tenant_id_t   evt_lookup_rsp_tenant,
     output len_t         evt_lookup_rsp_len,
+    input  logic         evt_status_rd_valid,
+    input  flow_id_t     evt_status_rd_flow,
+    output logic         evt_status_rsp_valid,
+    output flow_status_t evt_status_rsp_status,
     input  logic         evt_write_valid,
     input  flow_id_t     evt_write_flow,
     input  flow_status_t evt_write_status,
@@ -46,6 +51,7 @@ module nmt_flowtab_harness
     output flow_status_t sched_refill_rsp_status,
     output tenant_id_t   sched_refill_rsp_tenant,
     output len_t         sched_refill_rsp_len,
+    output flow_tags_t   sched_refill_rsp_tags,
     input  logic         sched_refill_wr_valid,
     input  flow_id_t     sched_refill_wr_flow,
     input  flow_status_t sched_refill_wr_status,
@@ -103,6 +109,10 @@ module nmt_flowtab_harness
   assign evt_lookup_rsp_status   = evt.lookup_rsp_status;
   assign evt_lookup_rsp_tenant   = evt.lookup_rsp_tenant;
   assign evt_lookup_rsp_len      = evt.lookup_rsp_len;
+  assign evt.status_rd_valid     = evt_status_rd_valid;
+  assign evt.status_rd_flow      = evt_status_rd_flow;
+  assign evt_status_rsp_valid    = evt.status_rsp_valid;
+  assign evt_status_rsp_status   = evt.status_rsp_status;
   assign evt.write_valid         = evt_write_valid;
   assign evt.write_flow          = evt_write_flow;
   assign evt.write_status        = evt_write_status;
@@ -128,6 +138,7 @@ module nmt_flowtab_harness
   assign sched_refill_rsp_status = sched.refill_rsp_status;
   assign sched_refill_rsp_tenant = sched.refill_rsp_tenant;
   assign sched_refill_rsp_len    = sched.refill_rsp_len;
+  assign sched_refill_rsp_tags   = sched.refill_rsp_tags;
   assign sched.refill_wr_valid   = sched_refill_wr_valid;
   assign sched.refill_wr_flow    = sched_refill_wr_flow;
   assign sched.refill_wr_status  = sched_refill_wr_status;
@@ -172,8 +183,9 @@ module nmt_flowtab_harness
   assign client_init_done        = {cmd.init_done, rel.init_done, sched.init_done, evt.init_done};
 
   nmt_flowtab #(
-      .NUM_FLOWS  (NUM_FLOWS),
-      .NUM_TENANTS(NUM_TENANTS)
+      .NUM_FLOWS    (NUM_FLOWS),
+      .NUM_TENANTS  (NUM_TENANTS),
+      .RECORD_READ_2(RECORD_READ_2)
   ) u_flowtab (
       .clk      (clk),
       .rst_n    (rst_n),

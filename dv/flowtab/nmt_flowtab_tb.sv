@@ -46,6 +46,10 @@ module nmt_flowtab_tb;
   flow_status_t       evt_lookup_rsp_status;
   tenant_id_t         evt_lookup_rsp_tenant;
   len_t               evt_lookup_rsp_len;
+  logic               evt_status_rd_valid;
+  flow_id_t           evt_status_rd_flow;
+  logic               evt_status_rsp_valid;
+  flow_status_t       evt_status_rsp_status;
   logic               evt_write_valid;
   flow_id_t           evt_write_flow;
   flow_status_t       evt_write_status;
@@ -68,6 +72,7 @@ module nmt_flowtab_tb;
   flow_status_t       sched_refill_rsp_status;
   tenant_id_t         sched_refill_rsp_tenant;
   len_t               sched_refill_rsp_len;
+  flow_tags_t         sched_refill_rsp_tags;
   logic               sched_refill_wr_valid;
   flow_id_t           sched_refill_wr_flow;
   flow_status_t       sched_refill_wr_status;
@@ -120,6 +125,10 @@ module nmt_flowtab_tb;
       .evt_lookup_rsp_status  (evt_lookup_rsp_status),
       .evt_lookup_rsp_tenant  (evt_lookup_rsp_tenant),
       .evt_lookup_rsp_len     (evt_lookup_rsp_len),
+      .evt_status_rd_valid    (evt_status_rd_valid),
+      .evt_status_rd_flow     (evt_status_rd_flow),
+      .evt_status_rsp_valid   (evt_status_rsp_valid),
+      .evt_status_rsp_status  (evt_status_rsp_status),
       .evt_write_valid        (evt_write_valid),
       .evt_write_flow         (evt_write_flow),
       .evt_write_status       (evt_write_status),
@@ -141,6 +150,7 @@ module nmt_flowtab_tb;
       .sched_refill_rsp_status(sched_refill_rsp_status),
       .sched_refill_rsp_tenant(sched_refill_rsp_tenant),
       .sched_refill_rsp_len   (sched_refill_rsp_len),
+      .sched_refill_rsp_tags  (sched_refill_rsp_tags),
       .sched_refill_wr_valid  (sched_refill_wr_valid),
       .sched_refill_wr_flow   (sched_refill_wr_flow),
       .sched_refill_wr_status (sched_refill_wr_status),
@@ -191,6 +201,7 @@ module nmt_flowtab_tb;
   expect_t      refill_expect  [          $];
   expect_t      cmd_expect     [          $];
   expect_t      rekey_expect   [          $];
+  expect_t      status_expect  [          $];
   link_expect_t link_expect    [          $];
 
   flow_id_t     hot_flow       [  HOT_FLOWS];
@@ -202,6 +213,15 @@ module nmt_flowtab_tb;
   int unsigned  back_to_back;
   int unsigned  collisions;
   int unsigned  resets_done;
+
+  // Ports of the real-time paths: event writes, re-key and refill reads in
+  // both phases, the status read every cycle, and commands only in quiet
+  // cycles
+  logic         paths;
+  int unsigned  phase_1_events;
+  int unsigned  phase_1_refills;
+  int unsigned  same_cycle_reads;
+  int unsigned  quiet_commands;
 
   function automatic void model_clear();
     for (int unsigned flow = 0; flow < NUM_FLOWS; flow ++) begin
@@ -218,6 +238,7 @@ module nmt_flowtab_tb;
     refill_expect.delete();
     cmd_expect.delete();
     rekey_expect.delete();
+    status_expect.delete();
     link_expect.delete();
   endfunction
 
@@ -268,6 +289,7 @@ module nmt_flowtab_tb;
 
   task automatic drive_idle_ports();
     evt_lookup_valid      = 1'b0;
+    evt_status_rd_valid   = 1'b0;
     evt_write_valid       = 1'b0;
     evt_rekey_rd_valid    = 1'b0;
     evt_rekey_wr_valid    = 1'b0;
@@ -326,6 +348,37 @@ module nmt_flowtab_tb;
     cmd_write_tenant       = tenant_id_t'($urandom_range(NUM_TENANTS - 1));
     cmd_write_tags_en      = chance(60);
     cmd_write_tags         = random_tags();
+
+    evt_status_rd_valid    = chance(85);
+    evt_status_rd_flow     = pick_flow();
+
+    if (paths) begin
+      evt_write_valid       = chance(85);
+      evt_rekey_rd_valid    = chance(85);
+      evt_rekey_wr_valid    = chance(85);
+      sched_refill_rd_valid = chance(60);
+      cmd_read_valid        = 1'b0;
+      cmd_write_valid       = 1'b0;
+
+      // A command takes a phase 1 cycle in which the paths leave its ports
+      if (!phase_0 && chance(15)) begin
+        evt_write_valid       = 1'b0;
+        evt_rekey_wr_valid    = 1'b0;
+        sched_refill_rd_valid = 1'b0;
+        cmd_read_valid        = chance(70);
+        cmd_write_valid       = chance(70);
+        quiet_commands++;
+      end
+      if (!phase_0 && evt_write_valid) phase_1_events++;
+      if (!phase_0 && sched_refill_rd_valid) phase_1_refills++;
+
+      // Reads of a flow that a path writes in the same cycle
+      if (chance(20)) begin
+        evt_status_rd_flow = sched_grant_valid ? sched_grant_flow : evt_write_flow;
+      end
+      if (chance(20)) sched_refill_rd_flow = evt_write_flow;
+      if (chance(20)) evt_rekey_rd_flow = evt_rekey_wr_flow;
+    end
   endtask
 
   // --------------------------------------------------------------------------
@@ -414,6 +467,7 @@ module nmt_flowtab_tb;
       item.status = model_status[sched_refill_rd_flow];
       item.tenant = model_tenant[sched_refill_rd_flow];
       item.len    = model_len[sched_refill_rd_flow];
+      item.tags   = model_tags[sched_refill_rd_flow];
       refill_expect.push_back(item);
     end
     if (cmd_read_valid) begin
@@ -429,13 +483,27 @@ module nmt_flowtab_tb;
       item.tags = model_tags[evt_rekey_rd_flow];
       rekey_expect.push_back(item);
     end
+    if (evt_status_rd_valid) begin
+      item.flow   = evt_status_rd_flow;
+      item.status = model_status[evt_status_rd_flow];
+      status_expect.push_back(item);
+    end
+    foreach (written[index]) begin
+      if ((evt_status_rd_valid && evt_status_rd_flow == written[index])
+          || (sched_refill_rd_valid && sched_refill_rd_flow == written[index])
+          || (evt_rekey_rd_valid && evt_rekey_rd_flow == written[index])) begin
+        same_cycle_reads++;
+        break;
+      end
+    end
 
     // Reads of a flow written in the cycle before
     foreach (previous_written[index]) begin
       if ((evt_lookup_valid && evt_lookup_flow == previous_written[index])
           || (sched_refill_rd_valid && sched_refill_rd_flow == previous_written[index])
           || (cmd_read_valid && cmd_read_flow == previous_written[index])
-          || (evt_rekey_rd_valid && evt_rekey_rd_flow == previous_written[index])) begin
+          || (evt_rekey_rd_valid && evt_rekey_rd_flow == previous_written[index])
+          || (evt_status_rd_valid && evt_status_rd_flow == previous_written[index])) begin
         back_to_back++;
         break;
       end
@@ -482,15 +550,38 @@ module nmt_flowtab_tb;
     end
   endfunction
 
+  // Record read 2 returns the status alone
+  function automatic void check_status();
+    expect_t item;
+    if (status_expect.size() != 0 && status_expect[0].due < cycle) begin
+      fail($sformatf("status response for flow %0d missing", status_expect[0].flow));
+      void'(status_expect.pop_front());
+    end
+    if (!evt_status_rsp_valid) begin
+      return;
+    end
+    if (status_expect.size() == 0 || status_expect[0].due != cycle) begin
+      fail("status response without a read");
+      return;
+    end
+    item = status_expect.pop_front();
+    checked_reads++;
+    if (evt_status_rsp_status != item.status) begin
+      fail($sformatf("status flow %0d: %h, expected %h", item.flow, evt_status_rsp_status,
+                     item.status));
+    end
+  endfunction
+
   function automatic void check_responses();
     check_record("lookup", evt_lookup_rsp_valid, lookup_expect, evt_lookup_rsp_status,
                  evt_lookup_rsp_tenant, evt_lookup_rsp_len, '0, 1'b1, 1'b0);
     check_record("refill", sched_refill_rsp_valid, refill_expect, sched_refill_rsp_status,
-                 sched_refill_rsp_tenant, sched_refill_rsp_len, '0, 1'b1, 1'b0);
+                 sched_refill_rsp_tenant, sched_refill_rsp_len, sched_refill_rsp_tags, 1'b1, 1'b1);
     check_record("command", cmd_read_rsp_valid, cmd_expect, cmd_read_rsp_status,
                  cmd_read_rsp_tenant, cmd_read_rsp_len, cmd_read_rsp_tags, 1'b1, 1'b1);
     check_record("re-key", evt_rekey_rsp_valid, rekey_expect, '0, '0, '0, evt_rekey_rsp_tags, 1'b0,
                  1'b1);
+    check_status();
   endfunction
 
   // --------------------------------------------------------------------------
@@ -655,7 +746,7 @@ module nmt_flowtab_tb;
 
   task automatic check_outputs_quiet();
     if (evt_lookup_rsp_valid || sched_refill_rsp_valid || cmd_read_rsp_valid
-        || evt_rekey_rsp_valid || cmd_link_rsp_valid) begin
+        || evt_rekey_rsp_valid || evt_status_rsp_valid || cmd_link_rsp_valid) begin
       fail("response during reset or the walk");
     end
     if (cmd_link_ready) begin
@@ -675,6 +766,7 @@ module nmt_flowtab_tb;
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 100000;
     if (!$value$plusargs("resets=%d", resets)) resets = 3;
     fill_first = $test$plusargs("fill");
+    paths = $test$plusargs("paths");
     void'($urandom(seed));
     for (int unsigned index = 0; index < HOT_FLOWS; index++) begin
       hot_flow[index] = flow_id_t'($urandom_range(NUM_FLOWS - 1));
@@ -690,6 +782,10 @@ module nmt_flowtab_tb;
     back_to_back  = 0;
     collisions    = 0;
     resets_done   = 0;
+    phase_1_events   = 0;
+    phase_1_refills  = 0;
+    same_cycle_reads = 0;
+    quiet_commands   = 0;
     walk_limit    = NUM_FLOWS + 16;
     phase_known   = 1'b0;
     link_taken    = 1'b0;
@@ -770,7 +866,7 @@ module nmt_flowtab_tb;
       cycle++;
     end
     if (lookup_expect.size() + refill_expect.size() + cmd_expect.size() + rekey_expect.size()
-        + link_expect.size() != 0) begin
+        + status_expect.size() + link_expect.size() != 0) begin
       fail("responses still outstanding at the end");
     end
 
@@ -781,7 +877,13 @@ module nmt_flowtab_tb;
         writes_applied, back_to_back, collisions);
     $display("  %0d list operations checked, largest tenant %0d flows", checked_links,
              largest_count);
-    if (errors != 0 || checked_reads == 0 || back_to_back == 0
+    $display("  %0d reads of a flow written in the same cycle", same_cycle_reads);
+    if (paths) begin
+      $display("  paths: %0d phase 1 event writes, %0d phase 1 refill reads, %0d command cycles",
+               phase_1_events, phase_1_refills, quiet_commands);
+    end
+    if (errors != 0 || checked_reads == 0 || back_to_back == 0 || same_cycle_reads == 0
+        || (paths && (phase_1_events == 0 || phase_1_refills == 0 || quiet_commands == 0))
         || (fill_first && largest_count != MAX_CHILDREN)) begin
       $display("TEST FAILED: %0d errors", errors);
       $fatal(1, "flow table test failed");

@@ -22,7 +22,10 @@ FLOWTAB_TESTS := \
   random-2:reduced:2:200000:4: \
   resets:reduced:3:100000:16: \
   limit:reduced:5:60000:1:+fill \
-  full:full:4:150000:1:+fill
+  full:full:4:150000:1:+fill \
+  paths-1:reduced:6:200000:4:+paths \
+  paths-resets:reduced:7:100000:16:+paths \
+  paths-full:full:8:150000:1:+paths
 
 FLOWTAB_TARGETS := $(foreach t,$(FLOWTAB_TESTS),test-flowtab-$(word 1,$(subst :, ,$(t))))
 TESTS += $(FLOWTAB_TARGETS)
@@ -43,7 +46,7 @@ test-flowtab-$(word 1,$(subst :, ,$(1))): $(FLOWTAB_BUILD)/$(word 2,$(subst :, ,
 	  >$(FLOWTAB_BUILD)/run/$(word 1,$(subst :, ,$(1))).log 2>&1 \
 	  || { tail -n 30 $(FLOWTAB_BUILD)/run/$(word 1,$(subst :, ,$(1))).log; exit 1; }
 	@grep -q "^TEST PASSED" $(FLOWTAB_BUILD)/run/$(word 1,$(subst :, ,$(1))).log
-	@grep -h -A2 "reads checked" $(FLOWTAB_BUILD)/run/$(word 1,$(subst :, ,$(1))).log
+	@grep -h -A4 "reads checked" $(FLOWTAB_BUILD)/run/$(word 1,$(subst :, ,$(1))).log
 endef
 
 $(foreach t,$(FLOWTAB_TESTS),$(eval $(call FLOWTAB_TEST_RULE,$(t))))

@@ -5,8 +5,9 @@ module nmt_flowtab_chk
   import nmt_pkg::*;
   import nmt_flowtab_pkg::*;
 #(
-    parameter int unsigned NUM_FLOWS   = FLOWS,
-    parameter int unsigned NUM_TENANTS = TENANTS
+    parameter int unsigned NUM_FLOWS     = FLOWS,
+    parameter int unsigned NUM_TENANTS   = TENANTS,
+    parameter bit          RECORD_READ_2 = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -17,6 +18,9 @@ module nmt_flowtab_chk
     input logic     evt_lookup_valid,
     input flow_id_t evt_lookup_flow,
     input logic     evt_lookup_rsp_valid,
+    input logic     evt_status_rd_valid,
+    input flow_id_t evt_status_rd_flow,
+    input logic     evt_status_rsp_valid,
     input logic     evt_write_valid,
     input flow_id_t evt_write_flow,
     input logic     evt_rekey_rd_valid,
@@ -61,6 +65,7 @@ module nmt_flowtab_chk
 );
 
   logic any_request;
+  logic status_read;
   logic cmd_status_write;
   logic cmd_tags_write;
   logic link_accept;
@@ -68,7 +73,11 @@ module nmt_flowtab_chk
   assign cmd_status_write = cmd_write_valid && cmd_write_status_en;
   assign cmd_tags_write = cmd_write_valid && cmd_write_tags_en;
   assign link_accept = cmd_link_valid && cmd_link_ready;
-  assign any_request      = evt_lookup_valid || evt_write_valid || evt_rekey_rd_valid
+
+  // Record read 2 inputs are unconnected in a table built without it
+  assign status_read = RECORD_READ_2 && evt_status_rd_valid;
+
+  assign any_request      = evt_lookup_valid || status_read || evt_write_valid || evt_rekey_rd_valid
       || evt_rekey_wr_valid || sched_grant_valid || sched_refill_rd_valid
       || sched_refill_wr_valid || sched_push_valid || rel_release_valid || cmd_read_valid
       || cmd_write_valid || cmd_link_valid;
@@ -99,25 +108,11 @@ module nmt_flowtab_chk
   // --------------------------------------------------------------------------
   // Client phases
   // --------------------------------------------------------------------------
-  a_event_write_phase :
-  assert property (@(posedge clk) disable iff (!rst_n) evt_write_valid |-> phase == PHASE_0)
-  else $error("event status write in phase 1");
-
-  a_rekey_read_phase :
-  assert property (@(posedge clk) disable iff (!rst_n) evt_rekey_rd_valid |-> phase == PHASE_0)
-  else $error("re-key read in phase 1");
-
-  a_rekey_write_phase :
-  assert property (@(posedge clk) disable iff (!rst_n) evt_rekey_wr_valid |-> phase == PHASE_0)
-  else $error("re-key write in phase 1");
-
+  // Event writes, re-key reads and writes and refill reads may come in
+  // either phase, and the other clients keep to their own.
   a_grant_phase :
   assert property (@(posedge clk) disable iff (!rst_n) sched_grant_valid |-> phase == PHASE_0)
   else $error("grant write in phase 1");
-
-  a_refill_read_phase :
-  assert property (@(posedge clk) disable iff (!rst_n) sched_refill_rd_valid |-> phase == PHASE_0)
-  else $error("refill read in phase 1");
 
   a_refill_write_phase :
   assert property (@(posedge clk) disable iff (!rst_n) sched_refill_wr_valid |-> phase == PHASE_0)
@@ -164,8 +159,8 @@ module nmt_flowtab_chk
   else $error("tags write port used twice");
 
   a_tags_read_once :
-  assert property (@(posedge clk) $countones({evt_rekey_rd_valid, cmd_read_valid}) <= 1)
-  else $error("tags read port used twice");
+  assert property (@(posedge clk) $countones({sched_refill_rd_valid, cmd_read_valid}) <= 1)
+  else $error("tags read port 1 used twice");
 
   // --------------------------------------------------------------------------
   // Flow and tenant ranges
@@ -177,6 +172,8 @@ module nmt_flowtab_chk
   a_flow_range :
   assert property (@(posedge clk) disable iff (!rst_n) flow_ok(
       evt_lookup_valid, evt_lookup_flow
+  ) && flow_ok(
+      status_read, evt_status_rd_flow
   ) && flow_ok(
       evt_write_valid, evt_write_flow
   ) && flow_ok(
@@ -215,6 +212,16 @@ module nmt_flowtab_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       evt_lookup_valid |-> ##2 evt_lookup_rsp_valid)
   else $error("lookup response missing");
+
+  a_status_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) status_read |-> ##2 evt_status_rsp_valid)
+  else $error("status read response missing");
+
+  a_status_response_only :
+  assert property (@(posedge clk) disable iff (!rst_n) evt_status_rsp_valid |-> $past(
+      status_read, 2
+  ))
+  else $error("status response without a read");
 
   a_refill_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -284,12 +291,25 @@ module nmt_flowtab_chk
   c_link_busy :
   cover property (@(posedge clk) disable iff (!rst_n) cmd_link_valid && !cmd_link_ready);
 
+  c_event_write_phase_1 :
+  cover property (@(posedge clk) disable iff (!rst_n) evt_write_valid && (phase == PHASE_1));
+
+  c_refill_read_phase_1 :
+  cover property (@(posedge clk) disable iff (!rst_n) sched_refill_rd_valid && (phase == PHASE_1));
+
+  c_status_read_after_grant :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      sched_grant_valid ##1 status_read && (evt_status_rd_flow == $past(
+      sched_grant_flow
+  )));
+
 endmodule
 
 `ifndef SYNTHESIS
 bind nmt_flowtab nmt_flowtab_chk #(
-    .NUM_FLOWS  (NUM_FLOWS),
-    .NUM_TENANTS(NUM_TENANTS)
+    .NUM_FLOWS    (NUM_FLOWS),
+    .NUM_TENANTS  (NUM_TENANTS),
+    .RECORD_READ_2(RECORD_READ_2)
 ) u_flowtab_chk (
     .clk                   (clk),
     .rst_n                 (rst_n),
@@ -298,6 +318,9 @@ bind nmt_flowtab nmt_flowtab_chk #(
     .evt_lookup_valid      (evt.lookup_valid),
     .evt_lookup_flow       (evt.lookup_flow),
     .evt_lookup_rsp_valid  (evt.lookup_rsp_valid),
+    .evt_status_rd_valid   (evt.status_rd_valid),
+    .evt_status_rd_flow    (evt.status_rd_flow),
+    .evt_status_rsp_valid  (evt.status_rsp_valid),
     .evt_write_valid       (evt.write_valid),
     .evt_write_flow        (evt.write_flow),
     .evt_rekey_rd_valid    (evt.rekey_rd_valid),

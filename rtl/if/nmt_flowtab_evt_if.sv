@@ -17,14 +17,26 @@ interface nmt_flowtab_evt_if;
   tenant_id_t   lookup_rsp_tenant;
   len_t         lookup_rsp_len;
 
-  // Status and head length write, phase 0
+  // Status read of a flow of an active tenant, every cycle. It is served
+  // only by a table built with RECORD_READ_2, and a client without it
+  // leaves these signals unconnected.
+  /* verilator lint_off UNDRIVEN */
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic         status_rd_valid;
+  flow_id_t     status_rd_flow;
+  logic         status_rsp_valid;
+  flow_status_t status_rsp_status;
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_on UNDRIVEN */
+
+  // Status and head length write, every cycle
   logic         write_valid;
   flow_id_t     write_flow;
   flow_status_t write_status;
   logic         write_len_en;
   len_t         write_len;
 
-  // Re-key read and write, phase 0
+  // Re-key read and write, every cycle
   logic         rekey_rd_valid;
   flow_id_t     rekey_rd_flow;
   logic         rekey_rsp_valid;
@@ -42,6 +54,10 @@ interface nmt_flowtab_evt_if;
       output lookup_rsp_status,
       output lookup_rsp_tenant,
       output lookup_rsp_len,
+      input status_rd_valid,
+      input status_rd_flow,
+      output status_rsp_valid,
+      output status_rsp_status,
       input write_valid,
       input write_flow,
       input write_status,
@@ -65,6 +81,10 @@ interface nmt_flowtab_evt_if;
       input lookup_rsp_status,
       input lookup_rsp_tenant,
       input lookup_rsp_len,
+      output status_rd_valid,
+      output status_rd_flow,
+      input status_rsp_valid,
+      input status_rsp_status,
       output write_valid,
       output write_flow,
       output write_status,
@@ -88,6 +108,10 @@ interface nmt_flowtab_evt_if;
       input lookup_rsp_status,
       input lookup_rsp_tenant,
       input lookup_rsp_len,
+      input status_rd_valid,
+      input status_rd_flow,
+      input status_rsp_valid,
+      input status_rsp_status,
       input write_valid,
       input write_flow,
       input write_status,

@@ -14,13 +14,18 @@ interface nmt_flowtab_sched_if;
   flow_id_t     grant_flow;
   flow_status_t grant_status;
 
-  // Refill read and status write, phase 0
+  // Refill read in either phase, status write in phase 0
   logic         refill_rd_valid;
   flow_id_t     refill_rd_flow;
   logic         refill_rsp_valid;
   flow_status_t refill_rsp_status;
   tenant_id_t   refill_rsp_tenant;
   len_t         refill_rsp_len;
+
+  // Tags of the refilled head, read with its record
+  /* verilator lint_off UNUSEDSIGNAL */
+  flow_tags_t   refill_rsp_tags;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic         refill_wr_valid;
   flow_id_t     refill_wr_flow;
   flow_status_t refill_wr_status;
@@ -42,6 +47,7 @@ interface nmt_flowtab_sched_if;
       output refill_rsp_status,
       output refill_rsp_tenant,
       output refill_rsp_len,
+      output refill_rsp_tags,
       input refill_wr_valid,
       input refill_wr_flow,
       input refill_wr_status,
@@ -62,6 +68,7 @@ interface nmt_flowtab_sched_if;
       input refill_rsp_status,
       input refill_rsp_tenant,
       input refill_rsp_len,
+      input refill_rsp_tags,
       output refill_wr_valid,
       output refill_wr_flow,
       output refill_wr_status,
@@ -82,6 +89,7 @@ interface nmt_flowtab_sched_if;
       input refill_rsp_status,
       input refill_rsp_tenant,
       input refill_rsp_len,
+      input refill_rsp_tags,
       input refill_wr_valid,
       input refill_wr_flow,
       input refill_wr_status,
