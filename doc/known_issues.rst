@@ -187,19 +187,6 @@ runs in make test and is reported there without failing the run.
        (accepted in cycle 3,720 of a 300-request run) and is accepted only
        when the maintenance port falls idle. The test passes, but its random
        part therefore mixes few options with other traffic.
-   * - test-olist-narrow-directed
-     - Fails since the engine gained the decision options and the testbench
-       began to hold back an id whose removal is still in flight. The engine
-       checker's assertion a_dec_id stops the run in cycle 13,705, during
-       its split-and-borrow rounds, after three EXTRACTs back to back on
-       parent 3 that carry no option, and names an id above LOC_DEPTH that
-       differs from run to run (32,541 to 32,672). The assertion reads only
-       the request that the testbench drives, and the directed rounds take
-       their EXTRACT ids from the model's list by position, which leaves the
-       id unset when the position is past the parent's count. The rounds
-       therefore meet a layout other than the one they were written for.
-       Whether the hold-back or the engine changed the layout has not been
-       settled, and the test stays listed until it has.
    * - test-release-engine-group, test-release-engine-tenant
      - Fail. With the list engine RTL the unit takes only part of a
        one-group burst (1,024 flows, or 64 tenants, due in one ns) before

@@ -46,8 +46,7 @@ fails.
 =========================== ===================================================
 Group                       Status
 =========================== ===================================================
-``test-olist-*``            Every test of section 3.1 runs in make test.
-                            test-olist-narrow-directed fails (known issues)
+``test-olist-*``            Every test of section 3.1 runs in make test
 ``test-release-*``          Every test of section 3.3 runs in make test.
                             test-release-engine-group and -tenant fail (known
                             issues)

@@ -64,11 +64,16 @@
     wait_quiet();
   endtask
 
+  // The model leaves its outputs unwritten past the parent's count, so such
+  // a read stops the run rather than send an undefined id to the engine.
   function int id_at(input int parent, input int index);
     int id;
     int rank;
     int key;
-    void'(olm_head(parent, index, id, rank, key));
+    if (olm_head(parent, index, id, rank, key) == 0) begin
+      $fatal(1, "parent %0d holds %0d entries, none at position %0d", parent, olm_count(parent),
+             index);
+    end
     return id;
   endfunction
 
@@ -76,7 +81,10 @@
     int id;
     int rank;
     int key;
-    void'(olm_head(parent, index, id, rank, key));
+    if (olm_head(parent, index, id, rank, key) == 0) begin
+      $fatal(1, "parent %0d holds %0d entries, none at position %0d", parent, olm_count(parent),
+             index);
+    end
     return rank;
   endfunction
 
@@ -828,6 +836,9 @@
     for (int round = 0; round < rounds; round++) begin
       p = round % int'(PARENTS);
       tail = (round % 5 == 0) ? 0 : ((round % 5 == 1) ? 1 : int'(rnd(ENTRIES)));
+
+      // The borrow rounds need a partly full S3 to take the entry from
+      if (round % 6 == 5 && tail == 0) tail = 1;
       count = 3 * ENTRIES + tail;
       fill_ascending(DEC, p, count, '{});
       wait_quiet();
