@@ -147,6 +147,14 @@ test-olist-bound                        Decisions carrying a bound entry that wi
                                         emptied it; then random traffic with both options on
                                         half of the decisions, a clamp stream with bounds,
                                         and a WF2Q+ stream carrying the last winner as bound
+test-olist-bound-listed                 PUSH_DEQ with a bound under a key that only one
+                                        listed entry w meets: the bound wins, loses on rank
+                                        and loses a tie against w with the pushed entry in
+                                        another full sublist (a split), and beside w the
+                                        bound, w and the pushed entry tie, the pushed entry
+                                        wins, or the bound wins and the pushed entry stays;
+                                        decisions in the next slots must take what was left
+                                        listed
 test-olist-extract-option               PUSH_DEQ with the EXTRACT option where the pushed,
                                         extracted and removed entries fall in one, two and
                                         three sublists, with a split of the push target into
@@ -176,10 +184,13 @@ test-olist-small-options                The same on one parent with back-to-back
                                         both options on 40% of the decisions, then a WF2Q+
                                         stream with the last winner as bound and EXTRACT
                                         options
-test-olist-narrow-options               The same at ``ENTRIES`` = 4 and ``SLOTS`` = 8
+test-olist-narrow-one                   Random traffic at ``ENTRIES`` = 4 and ``SLOTS`` = 8 on
+                                        one parent, without options
+test-olist-narrow-options               test-olist-small-options at the same size
 test-olist-narrow-directed              The directed hazard tests above at ``ENTRIES`` = 4
                                         and ``SLOTS`` = 8
 test-olist-narrow-bound                 test-olist-bound at ``ENTRIES`` = 4 and ``SLOTS`` = 8
+test-olist-narrow-bound-listed          test-olist-bound-listed at the same size
 test-olist-narrow-extract-option        test-olist-extract-option at the same size
 test-olist-narrow-two-winners           test-olist-two-winners at the same size
 test-olist-narrow-pushed-split-options  test-olist-pushed-split-options at the same size

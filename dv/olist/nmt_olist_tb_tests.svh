@@ -1430,6 +1430,117 @@
   endtask
 
   // --------------------------------------------------------------------------
+  // Bound against a listed winner and a pushed entry
+  // --------------------------------------------------------------------------
+  // Full sublists S0 to S2 and a partly full S3, all late but the winner w.
+  // Each round is one PUSH_DEQ with a bound, under a key that only early
+  // entries meet, followed in the next slots by plain decisions. The bound
+  // wins, loses on rank or loses a tie against w, with the pushed entry e in
+  // another sublist (a split where that one is full) or beside w.
+  task automatic test_bound_listed(input int rounds);
+    int p;
+    int tail;
+    int count;
+    int late;
+    int early;
+    int w_at;
+    int w;
+    int w_rank;
+    int e;
+    int b;
+    int other;
+    int keys[$];
+    back_to_back();
+    for (int round = 0; round < rounds; round++) begin
+      p = round % int'(PARENTS);
+      tail = 1 + int'(rnd(ENTRIES - 1));
+      count = 3 * ENTRIES + tail;
+      late = base[p] + 1000;
+      early = base[p] + 10;
+      w_at = ((round / 6) % 4) * ENTRIES;
+      w_at += (w_at == 3 * ENTRIES) ? int'(rnd(tail)) : int'(rnd(ENTRIES));
+      keys.delete();
+      for (int i = 0; i < count; i++) keys.push_back(late + int'(rnd(100)));
+      keys[w_at] = early;
+      fill_ascending(DEC, p, count, keys);
+      wait_quiet();
+      w = id_at(p, w_at);
+      w_rank = rank_at(p, w_at);
+      other = (w_at / ENTRIES + 1 + int'(rnd(2))) % 3;
+
+      case (round % 6)
+        0: begin
+          // Bound ranked before w wins, e goes into another sublist
+          put(DEC, bound(make_push(OL_PUSH_DEQ, p, rank_inside(p, other), late, early + 5),
+                         w_rank - 1, early));
+          e = last_id(DEC);
+          b = bound_id;
+          put(DEC, make_request(OL_DEQ, p, 0, early + 5));
+          wait_quiet();
+          expect_ids("bound before a listed winner", p, OLS_OK, '{b, w});
+          expect_bound("bound before a listed winner", p, '{1, 0});
+        end
+        1: begin
+          // Bound ties w and loses
+          put(DEC, bound(make_push(OL_PUSH_DEQ, p, rank_inside(p, other), late, early + 5),
+                         w_rank, early));
+          e = last_id(DEC);
+          wait_quiet();
+          expect_ids("bound ties a listed winner", p, OLS_OK, '{w});
+          expect_bound("bound ties a listed winner", p, '{0});
+        end
+        2: begin
+          // Bound ranked after w loses
+          put(DEC, bound(make_push(OL_PUSH_DEQ, p, rank_inside(p, other), late, early + 5),
+                         w_rank + 1, early));
+          e = last_id(DEC);
+          wait_quiet();
+          expect_ids("bound after a listed winner", p, OLS_OK, '{w});
+          expect_bound("bound after a listed winner", p, '{0});
+        end
+        3: begin
+          // w, e and the bound share one rank: w wins, e is taken next
+          put(DEC, bound(make_push(OL_PUSH_DEQ, p, w_rank, early, early + 5), w_rank, early));
+          e = last_id(DEC);
+          put(DEC, make_request(OL_DEQ, p, 0, early + 5));
+          wait_quiet();
+          expect_ids("three-way rank tie", p, OLS_OK, '{w, e});
+          expect_bound("three-way rank tie", p, '{0, 0});
+        end
+        4: begin
+          // e ranked before the bound wins, so the list is unchanged
+          put(DEC, bound(make_push(OL_PUSH_DEQ, p, w_rank - 2, early, early + 5), w_rank - 1,
+                         early));
+          e = last_id(DEC);
+          put(DEC, make_request(OL_DEQ, p, 0, early + 5));
+          wait_quiet();
+          expect_ids("pushed entry before the bound and w", p, OLS_OK, '{e, w});
+          expect_bound("pushed entry before the bound and w", p, '{0, 0});
+        end
+        default: begin
+          // The bound wins over e and w, and e stays listed for the next slot
+          put(DEC, bound(make_push(OL_PUSH_DEQ, p, w_rank - 1, early, early + 5), w_rank - 2,
+                         early));
+          e = last_id(DEC);
+          b = bound_id;
+          put(DEC, make_request(OL_DEQ, p, 0, early + 5));
+          put(DEC, make_request(OL_DEQ, p, 0, early + 5));
+          wait_quiet();
+          expect_ids("bound before the pushed entry and w", p, OLS_OK, '{b, e, w});
+          expect_bound("bound before the pushed entry and w", p, '{1, 0, 0});
+        end
+      endcase
+
+      // Every entry, e and the moved tails included, is still found
+      put(DEC, make_request(OL_EXTRACT, p, e, 0));
+      put(DEC, make_request(OL_DEQ_HEAD, p, 0, 0));
+      put(DEC, make_request(OL_DEQ, p, 0, late + 200));
+      wait_quiet();
+      empty_parent(p);
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
   // PUSH_DEQ with the EXTRACT option
   // --------------------------------------------------------------------------
   // Full sublists S0 to S2 and a partly full S3, with late keys except the
@@ -1866,6 +1977,7 @@
       "clamp-dirty":  test_clamp_dirty(count);
       "small":        test_small(count);
       "bound":        test_bound(count);
+      "bound-listed": test_bound_listed(count);
       "extract-option": test_extract_option(count);
       "two-winners":  test_two_winners(count);
       "pushed-split-options": test_pushed_split_options(count);

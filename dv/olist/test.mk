@@ -73,14 +73,17 @@ OLIST_TESTS := \
   clamp-round:reduced:clamp-round:clamp-round-rowan:+ops=1500 \
   clamp-dirty:reduced:clamp-dirty:clamp-dirty-sloe:+ops=3000 \
   bound:reduced:bound:bound-quince:+ops=4000 \
+  bound-listed:reduced:bound-listed:bound-listed-spindle:+ops=24 \
   extract-option:reduced:extract-option:extract-option-medlar:+ops=40 \
   two-winners:reduced:two-winners:two-winners-hornbeam:+ops=30 \
   pushed-split-options:reduced:pushed-split-options:pushed-split-options-holly:+ops=24 \
   small-one:small:small:small-one-teak:+ops=20000+parents=1 \
   small-many:small:small:small-many-yew:+ops=30000+parents=4 \
   small-options:small:small:small-options-ash:+ops=20000+parents=1+options=40 \
+  narrow-one:narrow:small:narrow-one-hawthorn:+ops=20000+parents=1 \
   narrow-options:narrow:small:narrow-options-aspen:+ops=20000+parents=1+options=40 \
   narrow-bound:narrow:bound:narrow-bound-linden:+ops=2000 \
+  narrow-bound-listed:narrow:bound-listed:narrow-bound-listed-guelder:+ops=48 \
   narrow-extract-option:narrow:extract-option:narrow-extract-option-poplar:+ops=60 \
   narrow-two-winners:narrow:two-winners:narrow-two-winners-sorbus:+ops=40 \
   narrow-pushed-split-options:narrow:pushed-split-options:narrow-pushed-split-options-lime:+ops=24 \
