@@ -218,8 +218,22 @@ runs in make test and is reported there without failing the run.
        operations of each stream. The mixed stream ran at 0.085 with 188
        second passes before the decision options and the testbench's
        hold-back of ids in flight were added, and takes 3,963 second passes
-       with them, for a cause not yet found (Normanton-TM Ordered-List
-       Engine, section 7.3). Earlier figures were 0.079, 0.083 and 0.794 before operations
+       with them. The rise comes from the stream and not from the engine.
+       The first three PUSH_DEQs of the stream are accepted back to back, so
+       the id that the fourth would push is still waiting for its removal's
+       response, and the hold-back turns five of the first 20 requests into
+       DEQs and two into plain PUSHes. The stream then keeps five flows out
+       of the list instead of three for the rest of the run, which changes
+       the sublist layout. On a testbench copy with the hold-back switched
+       off, the present engine gives 0.085 with 188 second passes, 93,771
+       hazard waits and 3,779 bank stalls, the figures from before the
+       options. With six or eight flows waiting, so that the hold-back never
+       fires and the caller rule holds, it gives 0.090 with 62 second
+       passes. The 3,963 second passes are about one for every other
+       decision, which fits a removal that borrows from a partly full
+       neighbour (a case listed in the Normanton-TM Ordered-List Engine,
+       section 7.1), but the layout is not visible at the ports and this has
+       not been confirmed. Earlier figures were 0.079, 0.083 and 0.794 before operations
        sent back issued a cycle earlier, 0.048, 0.050 and 0.631 before the
        eight-way minimum trees and the shared row encode and edit stage,
        0.032, 0.050 and 0.631 before PUSH_DEQ in one pass, 0.383 over 64
