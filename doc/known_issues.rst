@@ -350,15 +350,14 @@ runs in make test and is reported there without failing the run.
      - make formal proves the list engine's results, loss, order and
        progress at depths 32 and 35 (bounded) and the pool's conservation
        (unbounded), and takes about 19 minutes of CPU time, so it runs
-       outside CI. It was last run, and passed, on the engine with PUSH_DEQ
-       in one pass. On the engine with the eight-way minimum trees and the
-       shared row encode and edit stage, formal-olist (depth 32) passed,
-       formal-olist-dec reached depth 33 of 35 before its 1,800-second limit
-       on a heavily loaded machine and counts as failed, and formal-pool
-       passed on its second run after its engine stopped at depth 20 on the
-       first. formal-olist and formal-olist-dec were not run again after
-       operations sent back started to issue a cycle earlier. Its SVA run on a random stream (formal-sim) is in make
-       test. The bounded depths check most same-parent request pairs only
+       outside CI. On the present engine formal-pool passes, and
+       formal-olist-dec and formal-olist reach their 1,800-second limit and
+       count as failed. formal-olist-dec had found no counterexample through
+       step 31 of 35, and formal-olist none through step 29 of 32, while the
+       machine's load average stood between 15 and 24 on eight cores. The
+       bounded proofs last passed on the engine with PUSH_DEQ in one pass,
+       and formal-olist also on the engine with the eight-way minimum trees.
+       Its SVA run on a random stream (formal-sim) is in make test. The bounded depths check most same-parent request pairs only
        up to the first response, and reach no full parent, split or merge
        (Normanton-TM Test Plan, section 11.3). formal-sim-push-early shows
        that the engine loses an id pushed again before its removal's

@@ -58,10 +58,11 @@ Group                       Status
                             make target run in make test against the reference
                             model. Those that fail are listed in the known
                             issues
-``formal-*``                formal-pool, formal-olist-dec and formal-olist pass
-                            outside make test, formal-sim runs in it, and
-                            formal-sim-push-early fails outside the engine's
-                            caller rule (section 11.3)
+``formal-*``                formal-pool passes outside make test, and
+                            formal-olist-dec and formal-olist reach their time
+                            limit and fail (section 11.3). formal-sim runs in
+                            make test, and formal-sim-push-early fails outside
+                            the engine's caller rule
 rate-olist                  Runs outside make test and prints its four figures
                             with their stall counts
 rate-top                    Runs in make test at the reduced size with its
@@ -837,8 +838,9 @@ it would break a caller rule:
   removes it is still waiting for its response (the parameter
   ``PUSH_EARLY`` relaxes this to request order);
 * a tag is used only when no request with that tag is in flight;
-* ``dec_pend_eligible`` is high exactly when ``dec_pend_key`` precedes or
-  equals ``dec_key``.
+* a bound entry is dropped from a PUSH_DEQ that pushes the same id, and an
+  EXTRACT option is dropped when it names the pushed or the bound id, or
+  rides on an operation other than DEQ and PUSH_DEQ.
 
 The reference lists apply each accepted request at once, in request order,
 as section 4.2 defines them, and keep the expected status, entry and
@@ -873,8 +875,8 @@ a_chosen_kept        The request that removes the tracked id returns it, with
 a_order              No OK decision returns an entry while the tracked id is
                      listed on the parent, ranks strictly before it and is
                      eligible under the returned clamped key
-a_progress           A DEQ or PUSH_DEQ without a pending set on a parent holding
-                     an entry (the pushed one included) returns one
+a_progress           A DEQ or PUSH_DEQ on a parent holding an entry (the pushed
+                     one included) returns one
 a_offered_in_range   The pool offers only pointers below POOL_SIZE
 a_offered_free       The pool never offers a sublist that is in use
 a_counts_conserved   ``free_count`` plus the sublists in use equals POOL_SIZE
@@ -904,10 +906,25 @@ formal-sim-push-early Verilator, 3 seeds 40,000     As formal-sim, with an id  1
                                                     removal is accepted
 ===================== ================== ========== ========================== ==========
 
-The three proofs pass, and make formal takes about 19 minutes of CPU time
-in sequence. Each bounded step beyond the response of the first request
-costs more than the one before (about 2 minutes at step 31 of
-formal-olist), so deeper runs are left out of make formal.
+The CPU times above are those of the last runs in which the three proofs
+passed. The last runs on the present engine gave the results in the
+following table, with the machine's load average between 15 and 24 on
+eight cores.
+
+================ ====== ============================================ =========
+Target           Result Reached                                      Wall time
+================ ====== ============================================ =========
+formal-pool      Pass   Unbounded                                    433 s
+formal-olist-dec Fail   Time limit, no counterexample through step   1,800 s
+                        31 of 35
+formal-olist     Fail   Time limit, no counterexample through step   1,801 s
+                        29 of 32
+================ ====== ============================================ =========
+
+Each bounded step beyond the response of the first request costs more than
+the one before (about 2 minutes at step 31 of formal-olist in the runs that
+passed, and 2 to 7 minutes a step from step 26 in the runs above), so
+deeper runs are left out of make formal.
 
 In the list proofs ``init_done`` rises in step 11, the first request is
 accepted in step 12, and an idle engine answers it 14 cycles later. Depth 32
