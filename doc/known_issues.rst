@@ -187,19 +187,6 @@ runs in make test and is reported there without failing the run.
        (accepted in cycle 3,720 of a 300-request run) and is accepted only
        when the maintenance port falls idle. The test passes, but its random
        part therefore mixes few options with other traffic.
-   * - test-olist-narrow-directed
-     - Fails since the engine gained the decision options and the testbench
-       began to hold back an id whose removal is still in flight. The engine
-       checker's assertion a_dec_id stops the run in cycle 13,705, during
-       its split-and-borrow rounds, after three EXTRACTs back to back on
-       parent 3 that carry no option, and names an id above LOC_DEPTH that
-       differs from run to run (32,541 to 32,672). The assertion reads only
-       the request that the testbench drives, and the directed rounds take
-       their EXTRACT ids from the model's list by position, which leaves the
-       id unset when the position is past the parent's count. The rounds
-       therefore meet a layout other than the one they were written for.
-       Whether the hold-back or the engine changed the layout has not been
-       settled, and the test stays listed until it has.
    * - test-release-engine-group, test-release-engine-tenant
      - Fail. With the list engine RTL the unit takes only part of a
        one-group burst (1,024 flows, or 64 tenants, due in one ns) before
@@ -231,8 +218,22 @@ runs in make test and is reported there without failing the run.
        operations of each stream. The mixed stream ran at 0.085 with 188
        second passes before the decision options and the testbench's
        hold-back of ids in flight were added, and takes 3,963 second passes
-       with them, for a cause not yet found (Normanton-TM Ordered-List
-       Engine, section 7.3). Earlier figures were 0.079, 0.083 and 0.794 before operations
+       with them. The rise comes from the stream and not from the engine.
+       The first three PUSH_DEQs of the stream are accepted back to back, so
+       the id that the fourth would push is still waiting for its removal's
+       response, and the hold-back turns five of the first 20 requests into
+       DEQs and two into plain PUSHes. The stream then keeps five flows out
+       of the list instead of three for the rest of the run, which changes
+       the sublist layout. On a testbench copy with the hold-back switched
+       off, the present engine gives 0.085 with 188 second passes, 93,771
+       hazard waits and 3,779 bank stalls, the figures from before the
+       options. With six or eight flows waiting, so that the hold-back never
+       fires and the caller rule holds, it gives 0.090 with 62 second
+       passes. The 3,963 second passes are about one for every other
+       decision, which fits a removal that borrows from a partly full
+       neighbour (a case listed in the Normanton-TM Ordered-List Engine,
+       section 7.1), but the layout is not visible at the ports and this has
+       not been confirmed. Earlier figures were 0.079, 0.083 and 0.794 before operations
        sent back issued a cycle earlier, 0.048, 0.050 and 0.631 before the
        eight-way minimum trees and the shared row encode and edit stage,
        0.032, 0.050 and 0.631 before PUSH_DEQ in one pass, 0.383 over 64
@@ -349,15 +350,14 @@ runs in make test and is reported there without failing the run.
      - make formal proves the list engine's results, loss, order and
        progress at depths 32 and 35 (bounded) and the pool's conservation
        (unbounded), and takes about 19 minutes of CPU time, so it runs
-       outside CI. It was last run, and passed, on the engine with PUSH_DEQ
-       in one pass. On the engine with the eight-way minimum trees and the
-       shared row encode and edit stage, formal-olist (depth 32) passed,
-       formal-olist-dec reached depth 33 of 35 before its 1,800-second limit
-       on a heavily loaded machine and counts as failed, and formal-pool
-       passed on its second run after its engine stopped at depth 20 on the
-       first. formal-olist and formal-olist-dec were not run again after
-       operations sent back started to issue a cycle earlier. Its SVA run on a random stream (formal-sim) is in make
-       test. The bounded depths check most same-parent request pairs only
+       outside CI. On the present engine formal-pool passes, and
+       formal-olist-dec and formal-olist reach their 1,800-second limit and
+       count as failed. formal-olist-dec had found no counterexample through
+       step 31 of 35, and formal-olist none through step 29 of 32, while the
+       machine's load average stood between 15 and 24 on eight cores. The
+       bounded proofs last passed on the engine with PUSH_DEQ in one pass,
+       and formal-olist also on the engine with the eight-way minimum trees.
+       Its SVA run on a random stream (formal-sim) is in make test. The bounded depths check most same-parent request pairs only
        up to the first response, and reach no full parent, split or merge
        (Normanton-TM Test Plan, section 11.3). formal-sim-push-early shows
        that the engine loses an id pushed again before its removal's
