@@ -137,6 +137,18 @@ runs in make test and is reported there without failing the run.
        decisions 106 to 141 cycles late), like the other pacing tests. No
        tenant is decided twice within N_REF cycles, and every grant matches
        the model.
+   * - test-top-tenant-cmd-slots
+     - Fails, because a tenant command holds back the decisions around it.
+       On the model build none of the 61 commands in its window (reweights
+       and re-rates of class-0 tenants) has a class-0 decision in any of the
+       48 slots from 16 slots before its effect cycle to N_REF after it, and
+       CNT_COMMAND_SLOTS, which the sequencer does not drive, stays at zero.
+       The sequencer applies each command alone, no decision carries the
+       EXTRACT option, and decisions come about once every 47 slots
+       (test-top-one-per-slot), so the check needs both the command path and
+       the decision rate of the Normanton-TM Scheduler Design.
+       test-top-tenant-cmd, the same traffic on another seed, passes, and
+       every grant of both matches the model.
    * - Post-grant event before the grant is pushed
      - The event table of nmt_evt marks a flow in service when the sequencer
        pushes its grant, about 24 cycles after the decision. A post-grant

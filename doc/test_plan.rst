@@ -507,6 +507,31 @@ test-top-defer-bound        Heavy flow f1 heading its tenant with light flow f2
                             frame must be granted. Fails unless five deferrals
                             with f2 listed, two of them ending empty, are seen
                             from the grant times
+test-top-grant-time         Four classes of four tenants, mixed lengths and
+                            weights, the grant channel always ready. Every
+                            gnt_time must be the whole ns of one cycle, at
+                            most 46 cycles before the grant's transfer: 22
+                            cycles from the decision to the grant FIFO and
+                            12 slots of FIFO, room for every decision in
+                            flight and one more (Normanton-TM Scheduler
+                            Design, sections 2.1 and 2.2)
+test-top-early-event        24 tenants of class 0, each with a heavy flow and
+                            three light flows that go idle after every frame.
+                            The queue manager answers every grant in the cycle
+                            after its transfer while new backlogs and other
+                            refills load the flow list. Every frame of every
+                            flow must be granted, 95% of the answers must come
+                            in the next cycle, and 25% must be visible within
+                            N_REF of their decision
+test-top-tenant-cmd         48 backlogged tenants of class 0 for 30,000
+                            cycles, with a reweight or a re-rate of one of them
+                            375 to 500 cycles after each command's result. Every
+                            command must complete with CMD_OK and every grant
+                            must match the model
+test-top-tenant-cmd-slots   The same on another seed. CNT_COMMAND_SLOTS must
+                            not move over the commands, and every slot from
+                            16 slots before each effect cycle to N_REF after
+                            it must hold a class-0 decision
 =========================== ====================================================
 
 test-top-alarm-class-change checks the starvation alarm of a class that a
@@ -565,7 +590,8 @@ R4   Stored 24-bit tags wrap while idle             test-top-tag-wrap,
                                                     test-olist-wrap
 R5   EXTRACT among 1,024 equal ranks                test-top-equal-ranks-cmd,
                                                     test-olist-equal
-R6   Post-grant event before the in-service mark    test-top-inservice
+R6   Post-grant event before the in-service mark    test-top-inservice,
+                                                    test-top-early-event
 R7   One tenant holding a class                     rate-top (one-tenant,
                                                     dominant)
 R8   Replays lose slots                             rate-top, rate-olist
@@ -593,7 +619,9 @@ R41  Pending tenant taken twice                     test-top-pending-twice
 R42  Tenant read before the decision that names it  test-top-read-before-charge
 R43  Flow list without a spare issue cycle          rate-top, test-top-one-per-slot
 R44  Deferral test removes the best candidate       test-top-defer-bound
-R45  Command EXTRACT costs a decision slot          rate-top, test-top-one-per-slot
+R45  Command EXTRACT costs a decision slot          rate-top, test-top-one-per-slot,
+                                                    test-top-tenant-cmd,
+                                                    test-top-tenant-cmd-slots
 ==== ============================================== =============================
 
 6. Corner cases of the requirements

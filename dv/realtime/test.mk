@@ -107,3 +107,39 @@ test-top-read-before-charge-model: $(REALTIME_MODEL_TB)
 
 test-top-defer-bound-model: $(REALTIME_MODEL_TB)
 	$(call top_run,model,defer_bound,kapok,531)
+
+# ----------------------------------------------------------------------------
+# Grant timing, early post-grant events and tenant commands
+# ----------------------------------------------------------------------------
+REALTIME_GRANT_TESTS := test-top-grant-time test-top-early-event test-top-tenant-cmd \
+                        test-top-tenant-cmd-slots
+REALTIME_GRANT_MODEL := $(addsuffix -model,$(REALTIME_GRANT_TESTS))
+.PHONY: $(REALTIME_GRANT_TESTS) $(REALTIME_GRANT_MODEL)
+TESTS += $(REALTIME_GRANT_TESTS)
+
+test-top-grant-time: $(REALTIME_TB)
+	$(call top_run,reduced,grant_time,cedar,541)
+
+test-top-early-event: $(REALTIME_TB)
+	$(call top_run,reduced,early_event,alder,551)
+
+test-top-tenant-cmd: $(REALTIME_TB)
+	$(call top_run,reduced,tenant_cmd,sorrel,561)
+
+test-top-tenant-cmd-slots: $(REALTIME_TB)
+	$(call top_run,reduced,tenant_cmd_slots,teasel,562)
+
+# The same on the engine model, outside make test
+$(REALTIME_GRANT_MODEL): TOP_PLUSARGS += +engine_stall=0 $(REALTIME_MODEL_ARGS)
+
+test-top-grant-time-model: $(REALTIME_MODEL_TB)
+	$(call top_run,model,grant_time,cedar,541)
+
+test-top-early-event-model: $(REALTIME_MODEL_TB)
+	$(call top_run,model,early_event,alder,551)
+
+test-top-tenant-cmd-model: $(REALTIME_MODEL_TB)
+	$(call top_run,model,tenant_cmd,sorrel,561)
+
+test-top-tenant-cmd-slots-model: $(REALTIME_MODEL_TB)
+	$(call top_run,model,tenant_cmd_slots,teasel,562)
