@@ -137,16 +137,29 @@ runs in make test and is reported there without failing the run.
        decisions 106 to 141 cycles late), like the other pacing tests. No
        tenant is decided twice within N_REF cycles, and every grant matches
        the model.
+   * - test-top-grant-time
+     - Fails, because the block stops deciding with one tenant still listed.
+       The queue manager offers an event in every cycle, most of them
+       unflagged events that are coalesced. Once the other flows have
+       drained, one flow keeps its last frame to the end of the run, 330,000
+       cycles later, while nearly every event names it, and the model holds
+       its tenant listed with that flow as committed head. On the model build
+       the flow is flow 83 of tenant 27 in class 3, and the last grant is
+       decided in cycle 69,339, after the tenant's flow 81 had its last
+       frame granted in cycle 69,249. No error bit is set and no event is
+       dropped. The cause has not been found. The grant-time check itself
+       passes: 767 grants leave at most 38 cycles after their decision cycle
+       (18 on average) against the bound of 46 cycles.
    * - test-top-tenant-cmd-slots
-     - Fails, because a tenant command holds back the decisions around it.
-       On the model build none of the 61 commands in its window (reweights
-       and re-rates of class-0 tenants) has a class-0 decision in any of the
-       48 slots from 16 slots before its effect cycle to N_REF after it, and
+     - Fails, because decisions of class 0 stop around each tenant command.
+       Each of the 61 commands in its window (reweights and re-rates of
+       class-0 tenants) has 46 to 48 of the 48 slots from 16 slots before
+       its effect cycle to N_REF after it without a class-0 decision, and
        CNT_COMMAND_SLOTS, which the sequencer does not drive, stays at zero.
        The sequencer applies each command alone, no decision carries the
-       EXTRACT option, and decisions come about once every 47 slots
-       (test-top-one-per-slot), so the check needs both the command path and
-       the decision rate of the Normanton-TM Scheduler Design.
+       EXTRACT option, and the class is decided about once every 38 slots
+       (392 grants in 30,000 cycles), so the check needs both the command
+       path and the decision rate of the Normanton-TM Scheduler Design.
        test-top-tenant-cmd, the same traffic on another seed, passes, and
        every grant of both matches the model.
    * - Post-grant event before the grant is pushed

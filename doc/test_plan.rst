@@ -507,14 +507,15 @@ test-top-defer-bound        Heavy flow f1 heading its tenant with light flow f2
                             frame must be granted. Fails unless five deferrals
                             with f2 listed, two of them ending empty, are seen
                             from the grant times
-test-top-grant-time         Four classes of four tenants, mixed lengths and
-                            weights, the grant channel always ready. Every
-                            gnt_time must be the whole ns of one cycle, at
-                            most 46 cycles before the grant's transfer: 22
-                            cycles from the decision to the grant FIFO and
-                            12 slots of FIFO, room for every decision in
-                            flight and one more (Normanton-TM Scheduler
-                            Design, sections 2.1 and 2.2)
+test-top-grant-time         Four classes of eight tenants, mixed lengths and
+                            weights, events in every cycle, the grant channel
+                            always ready. Every gnt_time must be the whole ns
+                            of one cycle, at most 46 cycles before the
+                            grant's transfer: 22 cycles from the decision to
+                            the grant FIFO and 12 slots of FIFO, room for
+                            every decision in flight and one more
+                            (Normanton-TM Scheduler Design, sections 2.1 and
+                            2.2)
 test-top-early-event        24 tenants of class 0, each with a heavy flow and
                             three light flows that go idle after every frame.
                             The queue manager answers every grant in the cycle
@@ -524,8 +525,9 @@ test-top-early-event        24 tenants of class 0, each with a heavy flow and
                             in the next cycle, and 25% must be visible within
                             N_REF of their decision
 test-top-tenant-cmd         48 backlogged tenants of class 0 for 30,000
-                            cycles, with a reweight or a re-rate of one of them
-                            375 to 500 cycles after each command's result. Every
+                            cycles from the end of the first events, with a
+                            reweight or a re-rate of one of them 375 to 500
+                            cycles after each command's result. Every
                             command must complete with CMD_OK and every grant
                             must match the model
 test-top-tenant-cmd-slots   The same on another seed. CNT_COMMAND_SLOTS must

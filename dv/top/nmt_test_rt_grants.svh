@@ -11,9 +11,9 @@
 class nmt_test_rt_grant_time extends nmt_scenario_base;
 
   localparam int unsigned CLASSES_USED = 4;
-  localparam int unsigned TENANTS_PER_CLASS = 4;
-  localparam int unsigned FLOWS_PER_TENANT = 2;
-  localparam int unsigned FRAMES_PER_FLOW = 10;
+  localparam int unsigned TENANTS_PER_CLASS = 8;
+  localparam int unsigned FLOWS_PER_TENANT = 3;
+  localparam int unsigned FRAMES_PER_FLOW = 8;
 
   // The grant is written to the grant FIFO 22 cycles after its decision
   // (Normanton-TM Scheduler Design, section 2.2). A decision issues only
@@ -64,12 +64,12 @@ class nmt_test_rt_grant_time extends nmt_scenario_base;
     stop_collector();
 
     foreach (flow_tenant[flow]) frames(flow, FRAMES_PER_FLOW, LEN_MIN, LEN_MAX);
-    env.qm.unflagged_percent = 20;
+    env.qm.unflagged_percent = 100;
     env.qm.reply_delay_min   = 1;
     env.qm.reply_delay_max   = 8;
     env.dma.pattern          = READY_ALWAYS;
     enable(1'b1);
-    drain(200_000, "all frames");
+    drain(400_000, "all frames");
     enable(1'b0);
 
     // Decision cycle of every grant against its transfer
@@ -313,6 +313,25 @@ class nmt_test_rt_tenant_cmd extends nmt_scenario_base;
     issue(CMD_SET_TENANT_RATE, args, CMD_OK, $sformatf("re-rate of tenant %0d", tenant));
   endtask
 
+  task automatic wait_first_events();
+    longint deadline;
+    bit missing;
+    deadline = env.cycle_now() + 64 * longint'(TENANTS_USED * FLOWS_PER_TENANT);
+    forever begin
+      missing = 1'b0;
+      foreach (flow_tenant[flow])
+        if (!(env.qm.announced.exists(flow) && env.qm.announced[flow]) &&
+            !(env.qm.in_service.exists(flow) && env.qm.in_service[flow]))
+          missing = 1'b1;
+      if (!missing) return;
+      if (env.cycle_now() > deadline) begin
+        nmt_tb_log::error("flows still without a first event at the end of the warm-up");
+        return;
+      end
+      env.cycles(16);
+    end
+  endtask
+
   virtual task body();
     int unsigned flows[$];
     int unsigned flow_inv[$];
@@ -349,8 +368,12 @@ class nmt_test_rt_tenant_cmd extends nmt_scenario_base;
     env.qm.reply_delay_max = 8;
     env.dma.pattern        = READY_ALWAYS;
     enable(1'b1);
+
+    // Commands start once every flow's first event has been taken and its
+    // tenant has had time to refill
     env.watchdog.expect_progress("warm-up", 4000);
-    env.cycles(2000);
+    wait_first_events();
+    env.cycles(N_VIS + N_REFILL);
 
     // Reweight and re-rate in turn, each on a tenant drawn from the class
     inv_choice   = '{INV_WEIGHT_ONE / 2, INV_WEIGHT_ONE, INV_WEIGHT_ONE * 2};
