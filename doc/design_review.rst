@@ -99,7 +99,10 @@ that test.
      - Serious
      - The flow is in service from its decision cycle, before the grant can
        leave (specification section 3.3).
-     - test-top-inservice passes.
+     - test-top-inservice passes. test-top-early-event passes, with all
+       1,178 post-grant events taken in the cycle after their grant and
+       visible within N_REF of its decision while new backlogs and other
+       refills load the flow list.
    * - R7
      - Class 0 holds one tenant with 1,024 flows. Each decision waits for that
        tenant's refill of 13 cycles or more, about 33 M grants/s against
@@ -553,3 +556,8 @@ that test.
        CNT_COMMAND_SLOTS with a command every 1,000 cycles, and
        test-top-one-per-slot re-keys a class-0 tenant every 1,000 cycles
        and fails on any slot the counters do not explain (known issues).
+       test-top-tenant-cmd passes, with 31 reweights and 31 re-rates of
+       tenants in a class of 48 backlogged tenants and every grant matching
+       the model. test-top-tenant-cmd-slots, which needs a class-0 decision
+       in every slot around each command and CNT_COMMAND_SLOTS unchanged,
+       fails (known issues).
