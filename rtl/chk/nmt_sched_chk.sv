@@ -80,6 +80,7 @@ module nmt_sched_chk
     input logic                                       refill_key_answer,
     input logic                                       refill_list_request,
     input logic                                       refill_list_answer,
+    input logic                                       refill_bound_won,
 
     // Cycle profile
     input seq_state_e  state,
@@ -285,6 +286,11 @@ module nmt_sched_chk
   assert property (@(posedge clk) disable iff (!rst_n) refill_list_request |->
       lists_outstanding == '0)
   else $error("second refill list request outstanding");
+
+  a_refill_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) refill_list_answer && refill_bound_won |->
+      deferral_taken)
+  else $error("bound entry won a refill request that did not carry it");
 
   a_result_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n) result_done |->
@@ -592,6 +598,7 @@ bind nmt_sched nmt_sched_chk u_sched_chk (
     .refill_key_answer   (vt.rsp_valid && (vt.rsp_ctx == CTX_W'(CTX_REFILL))),
     .refill_list_request (refill_list_valid && refill_list_ready && refill_list_op == OL_DEQ),
     .refill_list_answer  (flows.rsp_valid && (flows.rsp_op == OL_DEQ) && (flows.rsp_tag == '0)),
+    .refill_bound_won    (flows.rsp_bound),
     .state               (state_q),
     .take_result         (take_result),
     .take_continue       (take_continue),

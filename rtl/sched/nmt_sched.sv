@@ -305,6 +305,8 @@ module nmt_sched
   tenant_id_t      refill_list_parent;
   olist_entry_t    refill_list_entry;
   key_t            refill_list_key;
+  logic            refill_bound_valid;
+  olist_entry_t    refill_bound;
   logic            refill_rd_valid;
   logic            refill_rd_ready;
   flow_id_t        refill_rd_flow;
@@ -377,10 +379,13 @@ module nmt_sched
       .list_req_parent    (refill_list_parent),
       .list_req_entry     (refill_list_entry),
       .list_req_key       (refill_list_key),
+      .list_bound_valid   (refill_bound_valid),
+      .list_bound         (refill_bound),
       .list_rsp_valid     (flows.rsp_valid && (flows.rsp_op == OL_DEQ) && (flows.rsp_tag == '0)),
       .list_rsp_status    (flows.rsp_status),
       .list_rsp_entry     (flows.rsp_entry),
       .list_rsp_key       (flows.rsp_key),
+      .list_rsp_bound     (flows.rsp_bound),
       .flow_rd_valid      (refill_rd_valid),
       .flow_rd_ready      (refill_rd_ready),
       .flow_rd_flow       (refill_rd_flow),
@@ -933,6 +938,8 @@ module nmt_sched
       .refill_list_key    (refill_list_key),
       .refill_list_op     (refill_list_op),
       .refill_list_parent (refill_list_parent),
+      .refill_bound_valid (refill_bound_valid),
+      .refill_bound       (refill_bound),
       .refill_list_valid  (refill_list_valid),
       .refill_rd_flow     (refill_rd_flow),
       .refill_rd_valid    (refill_rd_valid),

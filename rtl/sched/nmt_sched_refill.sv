@@ -74,10 +74,13 @@ module nmt_sched_refill
     output tenant_id_t    list_req_parent,
     output olist_entry_t  list_req_entry,
     output key_t          list_req_key,
+    output logic          list_bound_valid,
+    output olist_entry_t  list_bound,
     input  logic          list_rsp_valid,
     input  olist_status_e list_rsp_status,
     input  olist_entry_t  list_rsp_entry,
     input  key_t          list_rsp_key,
+    input  logic          list_rsp_bound,
 
     // Flow table, phase 0
     output logic         flow_rd_valid,
@@ -266,6 +269,8 @@ module nmt_sched_refill
     RF_IDLE,
     RF_DEQ,
     RF_ANSWER,
+    RF_TAKE,
+    RF_TAKE_ANSWER,
     RF_RETURN,
     RF_CLAMP,
     RF_READ,
@@ -290,28 +295,22 @@ module nmt_sched_refill
   assign tenant = entry_q[head_q].tenant;
 
   // Deferral test
-  // The granted flow h could be the next head when nothing is listed, when it
-  // alone would be eligible, or when its shortest next frame would win.
+  // A decision's refill offers the granted flow h as the bound entry, ranked
+  // by its shortest next frame. The bound wins exactly when the block
+  // specification defers the choice, and then nothing leaves the list.
   assign head_finish_key = tag_key(entry_q[head_q].head_finish);
   assign head_short_finish = entry_q[head_q].head_finish +
       (tag_t'(entry_q[head_q].head_inv_weight) << SHORT_FRAME_SHIFT);
   assign head_short_key = tag_key(head_short_finish);
 
-  always_comb begin
-    deferral = 1'b0;
-    if (list_rsp_status != OLS_OK) begin
-      deferral = 1'b1;
-    end else if (key_lt(vtime_key, list_rsp_key) && key_lt(head_finish_key, list_rsp_key)) begin
-      deferral = 1'b1;
-    end else if (key_le(
-            head_finish_key, list_rsp_key
-        ) && key_lt(
-            head_short_key, list_rsp_entry.rank
-        )) begin
-      deferral = 1'b1;
-    end
-    deferral = deferral && entry_q[head_q].decision;
-  end
+  assign list_bound_valid = entry_q[head_q].decision && (state_q == RF_DEQ);
+  assign list_bound = '{
+          id: entry_id_t'(entry_q[head_q].head_flow),
+          rank: head_short_key,
+          key: head_finish_key
+      };
+
+  assign deferral = list_rsp_bound && entry_q[head_q].decision;
 
   // --------------------------------------------------------------------------
   // Requests
@@ -342,6 +341,12 @@ module nmt_sched_refill
     end
   end
 
+  // Flow left listed by a deferral
+  // The block specification lists the flow b that the choice would take
+  // again at the deferral, behind flows of equal rank. The bound answer does
+  // not name b, so a deferring refill takes b with a plain DEQ under the
+  // same key and pushes it back. Younger lane jobs of the tenant wait while
+  // its refill is in flight, so no other push comes between.
   always_comb begin
     list_req_valid  = 1'b0;
     list_req_op     = OL_DEQ;
@@ -351,6 +356,9 @@ module nmt_sched_refill
     if (state_q == RF_DEQ) begin
       list_req_valid = key_valid_q[head_q] &&
           !(lane_push_pending && (entry_q[head_q].tenant == lane_tenant));
+    end
+    if (state_q == RF_TAKE) begin
+      list_req_valid = 1'b1;
     end
     if (state_q == RF_RETURN) begin
       list_req_valid = 1'b1;
@@ -415,12 +423,22 @@ module nmt_sched_refill
         RF_ANSWER: begin
           if (list_rsp_valid) begin
             if (deferral) begin
-              state_q <= (list_rsp_status == OLS_OK) ? RF_RETURN : RF_POST;
-            end else if (list_rsp_status == OLS_OK) begin
-              state_q <= RF_CLAMP;
+              state_q <= RF_TAKE;
             end else begin
-              state_q <= RF_POST;
+              state_q <= (list_rsp_status == OLS_OK) ? RF_CLAMP : RF_POST;
             end
+          end
+        end
+
+        RF_TAKE: begin
+          if (list_req_ready) begin
+            state_q <= RF_TAKE_ANSWER;
+          end
+        end
+
+        RF_TAKE_ANSWER: begin
+          if (list_rsp_valid) begin
+            state_q <= (list_rsp_status == OLS_OK) ? RF_RETURN : RF_POST;
           end
         end
 
@@ -482,6 +500,10 @@ module nmt_sched_refill
         result_q.head_valid <= 1'b1;
         result_q.flow       <= flow_id_t'(list_rsp_entry.id);
       end
+    end
+
+    if (state_q == RF_TAKE_ANSWER && list_rsp_valid) begin
+      found_q <= list_rsp_entry;
     end
 
     if (state_q == RF_RECORD && flow_rsp_valid) begin

@@ -54,6 +54,8 @@ module nmt_sched_requests
     input key_t                       refill_list_key,
     input olist_op_e                  refill_list_op,
     input tenant_id_t                 refill_list_parent,
+    input logic                       refill_bound_valid,
+    input olist_entry_t               refill_bound,
     input logic                       refill_list_valid,
     input flow_id_t                   refill_rd_flow,
     input logic                       refill_rd_valid,
@@ -519,11 +521,13 @@ module nmt_sched_requests
       flows.dec_tag    = '0;
     end
     if (!seq_list_valid && !lane_flows_valid && refill_list_valid) begin
-      flows.dec_valid  = 1'b1;
-      flows.dec_op     = refill_list_op;
-      flows.dec_parent = refill_list_parent;
-      flows.dec_entry  = refill_list_entry;
-      flows.dec_key    = refill_list_key;
+      flows.dec_valid       = 1'b1;
+      flows.dec_op          = refill_list_op;
+      flows.dec_parent      = refill_list_parent;
+      flows.dec_entry       = refill_list_entry;
+      flows.dec_key         = refill_list_key;
+      flows.dec_bound_valid = refill_bound_valid;
+      flows.dec_bound       = refill_bound;
     end
     refill_list_ready = !seq_list_valid && !lane_flows_valid && flows.dec_ready && init_done;
 
