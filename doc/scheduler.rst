@@ -746,13 +746,45 @@ time base of past cycles comes from ``nmt_sched_release_time``. Each grant
 carries the time base of its logical decision cycle. The release list follows
 the sequencer's logical cycle.
 
-The counters of section 11 are not driven, the class pending set is not
-built (refilled tenants are listed by plain PUSHes ahead of the decision), the
-deferral test DEQs the best candidate and pushes it back when it defers, and
-commands are applied by the sequencer in their logical cycle. A flow moved
-while in service or waiting is rebased by the event lane at its post-grant
-event or its release. The scheduler drives none of the list engine's
-decision options.
+The class pending set is not built (refilled tenants are listed by plain
+PUSHes ahead of the decision), and commands are applied by the sequencer in
+their logical cycle. A flow moved while in service or waiting is rebased by
+the event lane at its post-grant event or its release.
+
+The deferral test is made by the refill with the bound entry. The refill of
+a decision issues its flow-list DEQ with the granted flow as the bound (rank
+key(F_h + 64 x w_h^-1), key key(F_h)), and a refill at the end of a deferral
+carries none. When the bound wins, nothing is removed, V_t keeps no clamp and
+the tenant is reported as deferred. The block specification, section 6.5,
+then lists the candidate b again with listing time d, which the bound answer
+cannot do because it does not name b. A deferring refill therefore issues a
+plain DEQ with the same key, which returns b or EMPTY, and pushes b back.
+Younger event lane jobs of the tenant wait while its refill is in flight, so
+that push is the next flow-list request of the tenant. Returning flows are
+listed by plain PUSHes and never parked, so the refill issues no PUSH_DEQ.
+
+Tenant commands take a listed tenant out of its class list with an EXTRACT
+of their own, and none rides on a decision as its EXTRACT option. The
+sequencer's order does not allow a ride for either kind of command:
+
+- A weight change, and a withdrawn head that leaves the tenant another head,
+  list the tenant again in the same class. That PUSH must follow the EXTRACT
+  and come before the next decision, and the engine requires the EXTRACT
+  option to name an id other than the pushed one. The command of make
+  rate-top is of this kind.
+- A class change, a flush and a withdrawn head with no other flow leave the
+  tenant out of its class. The command is applied before the decision of its
+  effect cycle, a decision is issued only while the tenant list is idle, and
+  no command starts while a decision is unanswered. A ride would keep the
+  tenant in its old class list after the command has completed, until a
+  decision of that class that need not come once the class count has fallen
+  to zero, and every later PUSH of the tenant into that class (an event, a
+  release or a command) would first have to issue the EXTRACT.
+
+CNT_COMMAND_SLOTS stays tied low, with CNT_DECISION_WAITS and
+CNT_PENDING_FULL. The sequencer issues decisions one at a time when it is
+idle and has no decision slots, so a command delays the decisions behind it
+but displaces no slot.
 
 make rate-top measures 0.0226 grants per slot in each of its three variants
 against one grant per slot. The release timing and the other figures are
