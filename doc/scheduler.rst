@@ -786,6 +786,7 @@ CNT_PENDING_FULL. The sequencer issues decisions one at a time when it is
 idle and has no decision slots, so a command delays the decisions behind it
 but displaces no slot.
 
-make rate-top measures 0.0226 grants per slot in each of its three variants
-against one grant per slot. The release timing and the other figures are
+make rate-top measures 0.0260, 0.0257 and 0.0257 grants per slot in its
+uniform, one-tenant and weight-dominant variants against one grant per
+slot. The release timing and the other figures are
 given in Normanton-TM Known Issues, section 1.
