@@ -346,8 +346,9 @@ that test.
        refill could stay held out of the list, or the flow could be listed
        or granted after the command completed.
      - Moderate
-     - The candidate is returned to the list at once with listing time d,
-       and no clamp is kept. The granted flow of a deferred tenant is in
+     - The candidate never leaves the list: the refill's DEQ carries the
+       granted flow as a bound entry and removes nothing when the bound
+       wins, and no clamp is kept. The granted flow of a deferred tenant is in
        service for every command, and the deferral ends at its post-grant
        event in every case (specification sections 5.4 and 6.5).
      - test-top-deferral passes, and test-top-inflight-cmd moves and

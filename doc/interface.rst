@@ -856,8 +856,8 @@ choice is deferred when any of the following holds in cycle d:
 - key(F_h) precedes or equals key(V') and key(F_h + 64 x w_h^-1) precedes
   the F key of b, so that h with the shortest frame would win.
 
-A deferred tenant chooses nothing at d, keeps V_t without the clamp, and
-leaves b listed with listing time d. It stays deferred until the cycle v in
+A deferred tenant chooses nothing at d and keeps V_t without the clamp. Every
+listed flow, b included, stays in the list with its listing time unchanged. It stays deferred until the cycle v in
 which the post-grant event of h is applied, and is absent from its class meanwhile. At v, after h has been
 placed as a ready flow, waiting, idle or free by that event (section 6.7), the
 tenant starts a refill with s = v. No charge is made at v.
@@ -900,7 +900,7 @@ When two children of one parent have equal F keys and both are eligible, the
 one listed earlier wins. A child's listing time is the cycle of the input or
 decision that last listed it, and within one cycle the order of section 7.2.
 Parking a flow and merging it into a refill do not change its listing time.
-The flow left listed by a deferral gets listing time d. Re-keying by a
+A deferral leaves every listing time as it was. Re-keying by a
 command gives the command's effect cycle.
 
 6.7 Flow backlog

@@ -58,15 +58,6 @@ runs in make test and is reported there without failing the run.
        the flow and tenant lists once a cycle and not the release list, whose
        interface has no hazard-stall output, while CNT_BANK_STALLS adds the
        stalls of every engine in a cycle.
-   * - Deferral candidate pushed back
-     - The refill of a decision makes the deferral test with the bound entry
-       of the flow list. When the bound wins, the refill still takes the best
-       candidate with a second DEQ and pushes it back, because the block
-       specification, section 6.5, lists it again with the listing time of
-       the decision, behind flows of equal rank (checked by test-top-ties).
-       A deferral therefore takes three flow-list operations, or two when
-       the tenant has no listed flow, against one with the bound alone and
-       two with the test that the refill made before.
    * - Commands on a decided class
      - Tenant commands take a tenant out of its class list with an EXTRACT
        of their own, and none rides on a decision as its EXTRACT option. The

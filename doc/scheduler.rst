@@ -755,12 +755,9 @@ The deferral test is made by the refill with the bound entry. The refill of
 a decision issues its flow-list DEQ with the granted flow as the bound (rank
 key(F_h + 64 x w_h^-1), key key(F_h)), and a refill at the end of a deferral
 carries none. When the bound wins, nothing is removed, V_t keeps no clamp and
-the tenant is reported as deferred. The block specification, section 6.5,
-then lists the candidate b again with listing time d, which the bound answer
-cannot do because it does not name b. A deferring refill therefore issues a
-plain DEQ with the same key, which returns b or EMPTY, and pushes b back.
-Younger event lane jobs of the tenant wait while its refill is in flight, so
-that push is the next flow-list request of the tenant. Returning flows are
+the tenant is reported as deferred. Every listed flow keeps its place and
+its listing time (block specification, section 6.5), so a deferral costs one
+flow-list operation. Returning flows are
 listed by plain PUSHes and never parked, so the refill issues no PUSH_DEQ.
 
 Tenant commands take a listed tenant out of its class list with an EXTRACT

@@ -1416,14 +1416,13 @@ static int any_class_may_take_part(void) {
 
 /* Section 6.5: the next-head choice is deferred when the granted flow h could
  * be the next head once its post-grant event gives its new length */
-static int must_defer(const mtenant_t *t, const mflow_t *h, uint32_t *left_listed) {
+static int must_defer(const mtenant_t *t, const mflow_t *h) {
   uint64_t clamped;
   uint32_t best = best_flow(t, t->vtime, &clamped);
   uint32_t min_start;
   uint32_t finish_key = key_of(h->finish);
   uint32_t shortest_key = key_of(h->finish + length_tag(NMT_LEN_MIN, h->inv_weight));
 
-  *left_listed = best;
   if (best == NONE) return 1;
   min_start = min_start_key(t);
   if (key_lt(key_of(t->vtime), min_start) && key_lt(finish_key, min_start)) return 1;
@@ -1475,7 +1474,6 @@ static int decide(uint32_t *flow, uint32_t *class_id, uint32_t *len, unsigned lo
   uint64_t   clamp;
   uint32_t   tid;
   uint32_t   hid;
-  uint32_t   left_listed;
   mtenant_t *t;
   mflow_t   *h;
   uint64_t   w;
@@ -1519,13 +1517,12 @@ static int decide(uint32_t *flow, uint32_t *class_id, uint32_t *len, unsigned lo
   if (h->inv_rate) h->release += (u128)h->len * h->inv_rate;
 
   /* Refill, or deferral to the post-grant event of h with V_t unclamped and
-   * the flow the choice would take listed again at d */
+   * every listed flow left where it is */
   t->head = NONE;
-  if (must_defer(t, h, &left_listed)) {
+  if (must_defer(t, h)) {
     t->state = NMT_TENANT_DEFERRED;
     t->deferred_flow = hid;
     h->deferring_tenant = tid;
-    if (left_listed != NONE) model.flow[left_listed].listed_seq = ++model.seq;
   } else {
     refill_start(tid);
   }

@@ -174,9 +174,9 @@ class nmt_test_sc_ties extends nmt_scenario_base;
   // First 1402 and 1401 take one 9,000-byte frame each from S = 0, so both
   // end with F = 9,000 and V_t near 6,000. Then head 1400 (64 bytes) and
   // 1402 and 1401 (500 bytes) arrive in that order. 1402 and 1401 have S =
-  // 9,000 and equal F keys, beyond V_t, so the grant of 1400 is deferred and
-  // leaves 1402 listed with listing time d. The refill at 1400's post-grant
-  // EMPTY clamps to 9,000 and takes 1401, now the earlier listed.
+  // 9,000 and equal F keys, beyond V_t, so the grant of 1400 is deferred.
+  // Both keep their listing times, so the refill at 1400's post-grant EMPTY
+  // clamps to 9,000 and takes 1402, still the earlier listed.
   task automatic defer_tie();
     int unsigned from;
     set_pause(DEFER_CLASS, 1'b1);
@@ -193,7 +193,7 @@ class nmt_test_sc_ties extends nmt_scenario_base;
     backlog(1401, 500, "deferral tie");
     from = env.monitor.grants.size();
     set_pause(DEFER_CLASS, 1'b0);
-    expect_order('{1400, 1401, 1402}, from, "deferral tie");
+    expect_order('{1400, 1402, 1401}, from, "deferral tie");
     settle("deferral tie");
   endtask
 

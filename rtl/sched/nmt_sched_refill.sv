@@ -269,9 +269,6 @@ module nmt_sched_refill
     RF_IDLE,
     RF_DEQ,
     RF_ANSWER,
-    RF_TAKE,
-    RF_TAKE_ANSWER,
-    RF_RETURN,
     RF_CLAMP,
     RF_READ,
     RF_RECORD,
@@ -341,12 +338,6 @@ module nmt_sched_refill
     end
   end
 
-  // Flow left listed by a deferral
-  // The block specification lists the flow b that the choice would take
-  // again at the deferral, behind flows of equal rank. The bound answer does
-  // not name b, so a deferring refill takes b with a plain DEQ under the
-  // same key and pushes it back. Younger lane jobs of the tenant wait while
-  // its refill is in flight, so no other push comes between.
   always_comb begin
     list_req_valid  = 1'b0;
     list_req_op     = OL_DEQ;
@@ -356,13 +347,6 @@ module nmt_sched_refill
     if (state_q == RF_DEQ) begin
       list_req_valid = key_valid_q[head_q] &&
           !(lane_push_pending && (entry_q[head_q].tenant == lane_tenant));
-    end
-    if (state_q == RF_TAKE) begin
-      list_req_valid = 1'b1;
-    end
-    if (state_q == RF_RETURN) begin
-      list_req_valid = 1'b1;
-      list_req_op    = OL_PUSH;
     end
   end
 
@@ -423,28 +407,10 @@ module nmt_sched_refill
         RF_ANSWER: begin
           if (list_rsp_valid) begin
             if (deferral) begin
-              state_q <= RF_TAKE;
+              state_q <= RF_POST;
             end else begin
               state_q <= (list_rsp_status == OLS_OK) ? RF_CLAMP : RF_POST;
             end
-          end
-        end
-
-        RF_TAKE: begin
-          if (list_req_ready) begin
-            state_q <= RF_TAKE_ANSWER;
-          end
-        end
-
-        RF_TAKE_ANSWER: begin
-          if (list_rsp_valid) begin
-            state_q <= (list_rsp_status == OLS_OK) ? RF_RETURN : RF_POST;
-          end
-        end
-
-        RF_RETURN: begin
-          if (list_req_ready) begin
-            state_q <= RF_POST;
           end
         end
 
@@ -500,10 +466,6 @@ module nmt_sched_refill
         result_q.head_valid <= 1'b1;
         result_q.flow       <= flow_id_t'(list_rsp_entry.id);
       end
-    end
-
-    if (state_q == RF_TAKE_ANSWER && list_rsp_valid) begin
-      found_q <= list_rsp_entry;
     end
 
     if (state_q == RF_RECORD && flow_rsp_valid) begin
