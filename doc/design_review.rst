@@ -540,8 +540,9 @@ that test.
      - The refill carries the granted flow as a bound entry (rank F + 64 x
        w^-1, key F, losing ties). When the bound wins nothing is removed and
        the tenant defers, so the best listed candidate stays listed
-       (Scheduler Design, section 3.2). The sequencer keeps its own test,
-       which pushes the removed candidate back.
+       (Scheduler Design, section 3.2). The sequencer's refill uses the
+       bound, and every listed flow keeps its listing time (block
+       specification, section 6.5).
      - test-top-defer-bound passes on the sequencer (27 deferrals with f2
        listed, 8 of them ending empty).
    * - R45

@@ -63,12 +63,15 @@ runs in make test and is reported there without failing the run.
        of their own, and none rides on a decision as its EXTRACT option. The
        reasons are given in the Normanton-TM Scheduler Design, section 14.
    * - Tag and shaper ports
-     - nmt_vtime and nmt_shaper have two request ports each, but the top
-       uses one, and their latencies are unchanged (VT_LATENCY 12,
-       SH_LATENCY 25). The scheduler design needs three tag ports and a
-       class charge of at most eight cycles (Normanton-TM Scheduler Design,
-       section 13). The flow table's port budget of architecture section 9
-       is not rebuilt.
+     - nmt_vtime has the three request ports of the scheduler design
+       (event, refill, decision) and a class charge that takes its product
+       with the request and lands eight cycles after it, nmt_shaper has its
+       event and decision ports, and nmt_flowtab has the ports of
+       Normanton-TM Scheduler Design, section 8.1 (record read 2 behind the
+       RECORD_READ_2 parameter). The top still uses one tag port and one
+       shaper port and leaves record read 2 off, because the sequencer
+       issues one request at a time. The three-port tag unit has not been
+       synthesized (make synth-unit-vtime not run).
    * - Class pending set not used
      - nmt_sched_pending is built and passes its unit tests
        (test-pending-random, test-pending-directed), but the scheduler does

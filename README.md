@@ -129,7 +129,7 @@ reduced build (4,096 flows, 64 tenants) is `rtl/nmt_reduced.f`, which defines
 | `doc/olist.rst` | Ordered-list engine specification |
 | `doc/scheduler.rst` | Real-time scheduler design, path by path and cycle by cycle (not built yet) |
 | `doc/pending.rst` | Class pending set unit |
-| `doc/scheduler_units.rst` | Tag and shaper units: request ports, latency, order and forwarding |
+| `doc/scheduler_units.rst` | Tag, shaper and flow-table units: request ports, latency, order and forwarding |
 | `doc/test_plan.rst` | Test plan |
 | `doc/design_review.rst` | Design-review cases, fixes and covering tests |
 | `doc/synthesis.rst` | Synthesis and layout flow and results |
