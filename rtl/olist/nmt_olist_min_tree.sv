@@ -32,6 +32,51 @@ module nmt_olist_min_tree
     $error("nmt_olist_min_tree: STAGES is below the number of levels");
   end
 
+  // --------------------------------------------------------------------------
+  // Group sizes
+  // --------------------------------------------------------------------------
+  // A level of groups of g members costs inputs x (g - 1) / 2 compares, so
+  // with two levels a small first group and a large last one is cheaper
+  // (76 compares instead of 118 at N = 32, 216 instead of 252 at N = 64).
+  // The last group is kept to at most twice RADIX for its select depth.
+  // Deeper trees keep RADIX on every level but the last.
+  function automatic int unsigned first_bits();
+    int unsigned     best;
+    longint unsigned best_cost;
+    best      = RADIX_W;
+    best_cost = '1;
+    for (int unsigned bits = 1; bits < IDX_W; bits++) begin
+      longint unsigned cost;
+      cost = 64'(N) * 64'((1 << bits) - 1) + 64'(N >> bits) * 64'((1 << (IDX_W - bits)) - 1);
+      if (bits <= RADIX_W && IDX_W - bits <= RADIX_W + 1 && cost < best_cost) begin
+        best      = bits;
+        best_cost = cost;
+      end
+    end
+    return best;
+  endfunction
+
+  function automatic int unsigned level_bits(int unsigned level);
+    int unsigned used;
+    if (LEVELS == 1) begin
+      return IDX_W;
+    end
+    if (LEVELS == 2) begin
+      return (level == 0) ? first_bits() : IDX_W - first_bits();
+    end
+    used = level * RADIX_W;
+    return (IDX_W - used < RADIX_W) ? IDX_W - used : RADIX_W;
+  endfunction
+
+  function automatic int unsigned bits_before(int unsigned level);
+    int unsigned total;
+    total = 0;
+    for (int unsigned earlier = 0; earlier < level; earlier++) begin
+      total += level_bits(earlier);
+    end
+    return total;
+  endfunction
+
   logic             node_valid[LEVELS+1][N];
   key_t             node_key  [LEVELS+1][N];
   logic [IDX_W-1:0] node_index[LEVELS+1][N];
@@ -43,16 +88,20 @@ module nmt_olist_min_tree
     assign node_index[0][leaf] = IDX_W'(leaf);
   end
 
-  // One level of compares per stage. Every member of a group is compared
-  // with every other in parallel, and the member that beats all of them
-  // wins, so a level costs one compare and a one-hot select. Ties go to the
-  // lower index.
+  // --------------------------------------------------------------------------
+  // Levels
+  // --------------------------------------------------------------------------
+  // One level of compares per stage. Every pair of members is compared once
+  // in parallel, and the member that no other beats wins, so a level costs
+  // one compare and a one-hot select. Ties go to the lower index.
   for (genvar level = 0; level < LEVELS; level++) begin : g_level
-    localparam int unsigned INPUTS = N >> (level * RADIX_W);
-    localparam int unsigned GROUP = (INPUTS < RADIX) ? INPUTS : RADIX;
+    localparam int unsigned INPUTS = N >> bits_before(level);
+    localparam int unsigned GROUP = 1 << level_bits(level);
     localparam int unsigned NODES = INPUTS / GROUP;
 
     for (genvar node = 0; node < NODES; node++) begin : g_node
+      logic             member_valid[GROUP];
+      key_t             member_key  [GROUP];
       logic [GROUP-1:0] wins;
       logic             group_valid;
       key_t             win_key;
@@ -60,31 +109,33 @@ module nmt_olist_min_tree
 
       always_comb begin
         for (int unsigned member = 0; member < GROUP; member++) begin
-          logic mine_valid;
-          key_t mine;
-          mine_valid   = node_valid[level][node*GROUP+member];
-          mine         = node_key[level][node*GROUP+member];
-          wins[member] = mine_valid;
-          for (int unsigned other = 0; other < GROUP; other++) begin
-            logic other_valid;
-            key_t theirs;
-            other_valid = node_valid[level][node*GROUP+other];
-            theirs      = node_key[level][node*GROUP+other];
-            if (other < member && other_valid && !key_lt(mine, theirs)) begin
-              wins[member] = 1'b0;
+          member_valid[member] = node_valid[level][node*GROUP+member];
+          member_key[member]   = node_key[level][node*GROUP+member];
+          wins[member]         = member_valid[member];
+        end
+
+        // Pairs
+        for (int unsigned first = 0; first < GROUP; first++) begin
+          for (int unsigned second = first + 1; second < GROUP; second++) begin
+            logic second_ahead;
+            second_ahead = key_lt(member_key[second], member_key[first]);
+            if (member_valid[second] && second_ahead) begin
+              wins[first] = 1'b0;
             end
-            if (other > member && other_valid && key_lt(theirs, mine)) begin
-              wins[member] = 1'b0;
+            if (member_valid[first] && !second_ahead) begin
+              wins[second] = 1'b0;
             end
           end
         end
+
+        // Winner
         group_valid = 1'b0;
         win_key     = '0;
         win_index   = '0;
         for (int unsigned member = 0; member < GROUP; member++) begin
-          group_valid = group_valid || node_valid[level][node*GROUP+member];
+          group_valid = group_valid || member_valid[member];
           if (wins[member]) begin
-            win_key   = win_key | node_key[level][node*GROUP+member];
+            win_key   = win_key | member_key[member];
             win_index = win_index | node_index[level][node*GROUP+member];
           end
         end

@@ -19,7 +19,11 @@ module nmt_olist_rows
     // Reads of the operation in the read stage
     input  logic         [  READS-1:0] read_need,
     input  logic         [  PTR_W-1:0] read_ptr  [READS],
+    // Rows land by the bank of their read, so the landing pointers are not
+    // needed here.
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic         [  PTR_W-1:0] land_ptr  [READS],
+    /* verilator lint_on UNUSEDSIGNAL */
     output olist_entry_t [ENTRIES-1:0] land_rows [READS],
     output logic                       read_stall,
 
@@ -63,8 +67,10 @@ module nmt_olist_rows
   logic [READS-1:0] read_done_q;
   logic [READS-1:0] read_pick;
   logic [READS-1:0] read_pick_q;
-  row_t             read_hold_q [READS];
+  logic [BANKS-1:0] read_bank_q [READS];
+  row_t             read_data   [READS];
   row_t             read_rows   [READS];
+  row_t             read_hold_q [READS];
   row_t             land_hold_q [READS];
 
   always_comb begin
@@ -83,10 +89,15 @@ module nmt_olist_rows
     read_stall = (read_need & ~read_done_q & ~read_pick) != '0;
   end
 
+  // The bank of each read is kept one-hot for the cycle in which its data
+  // lands, so one AND-OR select per row serves the read and the land stage.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       read_done_q <= '0;
       read_pick_q <= '0;
+      for (int unsigned row = 0; row < READS; row++) begin
+        read_bank_q[row] <= '0;
+      end
     end else begin
       read_pick_q <= read_pick;
       if (advance) begin
@@ -94,21 +105,26 @@ module nmt_olist_rows
       end else begin
         read_done_q <= read_done_q | read_pick;
       end
+      for (int unsigned row = 0; row < READS; row++) begin
+        read_bank_q[row] <= read_pick[row] ? BANKS'(1) << bank_of(read_ptr[row]) : '0;
+      end
     end
   end
 
   always_comb begin
     for (int unsigned row = 0; row < READS; row++) begin
-      if (read_pick_q[row] && !advance_q) begin
-        read_rows[row] = bank_rd_data[bank_of(read_ptr[row])];
-      end else begin
-        read_rows[row] = read_hold_q[row];
+      read_data[row] = '0;
+      for (int unsigned bank = 0; bank < BANKS; bank++) begin
+        read_data[row] = read_data[row] |
+            (bank_rd_data[bank] & {$bits(row_t) {read_bank_q[row][bank]}});
       end
-      if (read_pick_q[row] && advance_q) begin
-        land_rows[row] = bank_rd_data[bank_of(land_ptr[row])];
-      end else begin
-        land_rows[row] = land_hold_q[row];
-      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned row = 0; row < READS; row++) begin
+      read_rows[row] = (read_pick_q[row] && !advance_q) ? read_data[row] : read_hold_q[row];
+      land_rows[row] = (read_pick_q[row] && advance_q) ? read_data[row] : land_hold_q[row];
     end
   end
 
@@ -122,25 +138,38 @@ module nmt_olist_rows
   // --------------------------------------------------------------------------
   // Writes
   // --------------------------------------------------------------------------
+  // At most one row takes a bank, so the write data is an AND-OR of the rows
+  // under a one-hot select.
   logic [WRITES-1:0] write_done_q;
   logic [WRITES-1:0] write_pick;
+  logic [WRITES-1:0] write_select [BANKS];
 
   always_comb begin
     write_pick = '0;
     bank_wr_en = '0;
     for (int unsigned bank = 0; bank < BANKS; bank++) begin
       bank_wr_addr[bank] = '0;
-      bank_wr_data[bank] = write_rows[0];
+      write_select[bank] = '0;
     end
     for (int unsigned row = 0; row < WRITES; row++) begin
       if (write_need[row] && !write_done_q[row] && !bank_wr_en[bank_of(write_ptr[row])]) begin
-        write_pick[row]                       = 1'b1;
-        bank_wr_en[bank_of(write_ptr[row])]   = 1'b1;
-        bank_wr_addr[bank_of(write_ptr[row])] = row_of(write_ptr[row]);
-        bank_wr_data[bank_of(write_ptr[row])] = write_rows[row];
+        write_pick[row]                            = 1'b1;
+        bank_wr_en[bank_of(write_ptr[row])]        = 1'b1;
+        bank_wr_addr[bank_of(write_ptr[row])]      = row_of(write_ptr[row]);
+        write_select[bank_of(write_ptr[row])][row] = 1'b1;
       end
     end
     write_stall = (write_need & ~write_done_q & ~write_pick) != '0;
+  end
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < BANKS; bank++) begin
+      bank_wr_data[bank] = '0;
+      for (int unsigned row = 0; row < WRITES; row++) begin
+        bank_wr_data[bank] = bank_wr_data[bank] |
+            (write_rows[row] & {$bits(row_t) {write_select[bank][row]}});
+      end
+    end
   end
 
   always_ff @(posedge clk) begin
