@@ -75,3 +75,22 @@ $(addprefix synth-unit-,$(SYN_UNIT_NAMES)): synth-unit-%: syn-tools
 $(addprefix pnr-unit-,$(SYN_UNIT_NAMES)): pnr-unit-%: syn-tools
 	$(call syn_flow,layout_$*,$(call syn_unit_field,$*,2),$(call syn_unit_field,$*,3),$(call syn_unit_params,$*),finish)
 	$(call syn_report,layout_$*,$(call syn_unit_field,$*,2),$(call syn_unit_field,$*,3),$(call syn_unit_params,$*),final)
+
+# ----------------------------------------------------------------------------
+# Cells per module
+# ----------------------------------------------------------------------------
+# Reads the elaborated design that synth-unit-olist leaves in its build
+# folder and synthesizes it again with the hierarchy kept.
+SYN_OLIST_BASE := $(SYN_BUILD)/unit_olist/results/asap7/nmt_olist_flat/base
+
+.PHONY: stat-unit-olist
+
+stat-unit-olist: syn-tools
+	@test -f $(SYN_OLIST_BASE)/1_1_yosys_canonicalize.rtlil \
+	  || { echo "no elaborated design, run make synth-unit-olist first"; exit 1; }
+	NMT_RTLIL=$(SYN_OLIST_BASE)/1_1_yosys_canonicalize.rtlil NMT_TOP=nmt_olist_flat \
+	  NMT_CONSTR=$(abspath $(SYN_BUILD))/unit_olist/objects/asap7/nmt_olist_flat/base/abc.constr \
+	  NMT_PERIOD=$$(cat $(SYN_OLIST_BASE)/clock_period.txt) \
+	  NMT_STAT=$(abspath $(SYN_BUILD))/unit_olist/stat_modules.txt \
+	  $(YOSYS) -q -l $(SYN_BUILD)/unit_olist/stat_modules.log -c syn/stat.tcl
+	@grep -E '^=== |cells$$' $(SYN_BUILD)/unit_olist/stat_modules.txt
