@@ -266,24 +266,23 @@ runs in make test and is reported there without failing the run.
        levels of the minimum trees, each a wrap-safe compare of every pair
        in a group of eight followed by a one-hot select.
    * - List engine size
-     - Missed after two attempts, and not measured since. The reduced
-       flow-list instance synthesized to 525,297 cells with 66,799
-       flip-flops and 352 RAM macros (synth-unit-olist, second attempt,
-       before the held descriptors; its timing report did not finish)
-       against 250,000 cells. The first attempt gave 656,890 cells with worst
-       slack +62.8 ps, and the engine before that 770,304 cells. Most of the
-       registers are rows and records held in flops: twelve 4,096-bit rows
-       (three rows each in the read-stall and compare-stall hold registers,
-       the copy that the edit reads and the edited rows waiting for the
-       write), 16 held descriptor rows of 2,033 bits, four pipelined copies
-       of the descriptor for the summary to plan stages, and 16 records of
-       1,037 bits for the operations not yet past the plan stage, beside the
-       pipeline records. The hold registers exist only because one stall
-       signal holds every stage. The pushed-id bits that let EXTRACT answer
-       ABSENT for an id never pushed are one flop per id, 65,536 in the full
-       flow list. The eight-way minimum trees add compares (about 250 per
-       64-key tree against 63) and drop tree registers, and the shared row
-       encode and edit stage drops three rows of flops (12,288 bits).
+     - Missed, and not measured on the present engine. make
+       synth-unit-olist on the engine with held descriptors and the
+       shared row encode and edit stage did not finish: it was stopped
+       after 109 minutes, 73 of them in the cell mapping step. Earlier
+       builds gave 525,297, 656,890 and 770,304 cells against 250,000.
+       The design that this target reads holds 994,603 Yosys generic
+       gates and 133,214 flip-flops before cell mapping, by the steps of
+       make stat-unit-olist (Normanton-TM Synthesis and Timing, section
+       4.2). The largest parts are the two row edits (224,500), the row
+       holds and bank selects of nmt_olist_rows (201,134), the 16 held
+       descriptor rows (160,595) and the three minimum trees (102,029).
+       The row bank selects and the group sizes of the minimum trees
+       have since been changed (section 4.3 of the same document), and
+       make synth-unit-olist has not been run on that engine. The row
+       holds exist because one stall signal holds every stage. The
+       pushed-id bits that let EXTRACT answer ABSENT for an id never
+       pushed are one flop per id, 65,536 in the full flow list.
    * - List engine latency and the root
      - The engine specification allows a response up to 256 cycles after
        its request, but the root takes a decision's length N_VIS - 2 cycles

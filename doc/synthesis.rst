@@ -28,6 +28,8 @@ synth-unit-shaper  nmt_shaper     ``rtl/shaper/shaper.f``  synthesis
                                   with NUM_TENANTS=64
                                   and two ports
 pnr-unit-olist     nmt_olist_flat as synth-unit-olist      synthesis to finish
+stat-unit-olist    nmt_olist_flat as synth-unit-olist      synthesis with the
+                                                           hierarchy kept
 pnr-unit-csr       nmt_csr        as synth-unit-csr        synthesis to finish
 ================== ============== ======================== ===================
 
@@ -137,7 +139,6 @@ Target             Cells     Flip-flops Macros Cell area    Macro area   Worst
 ================== ========= ========== ====== ============ ============ ==========
 synth              14,682    2,363      0      1,977.2      0            710.0
 synth-unit-csr     33,813    4,745      0      4,544.4      0            714.0
-synth-unit-olist   770,304   122,964    320    102,990.6    76,403.7     121.1
 synth-unit-shaper  120,545   25,904     32     19,046.3     3,268.6      778.1
 synth-unit-vtime   205,847   22,868     0      25,307.8     0            664.2
 ================== ========= ========== ====== ============ ============ ==========
@@ -154,45 +155,97 @@ from ``rst_n`` to the ready and valid outputs, so the update stages with
 their chains of two ports have more slack than these figures. At 64 tenants
 the tag tables stay below the macro threshold and are built from flops.
 
-The worst paths of nmt_olist_flat are listed in the following table. Logic
-depth counts every cell between the launching and the capturing register,
-buffers included. The ten worst paths run from request ports to the ready
-and performance outputs without a register, so they use both port budgets.
-The worst path between registers reaches a read address of the sublist RAM
-with 787.5 ps of slack.
+4.2 Flow-list engine area
+-------------------------
 
-====== ===== ===================== =====================================
-Slack  Depth Start                 End
-(ps)
-====== ===== ===================== =====================================
-121.1  20    mnt_parent[2]         mnt_ready
-187.8  18    dec_parent[1]         dec_ready
-202.7  18    dec_parent[1]         perf_op
-209.7  18    dec_parent[1]         perf_hazard_stall
-593.1  8     rst_n                 init_done
-633.0  8     rst_n                 head_valid
-678.1  23    dec_parent[1]         u_arbiter.busy_q[12] (D)
-678.1  23    dec_parent[1]         u_arbiter.busy_q[4] (D)
-678.1  23    dec_parent[1]         u_arbiter.busy_q[8] (D)
-678.3  23    dec_parent[1]         u_arbiter.busy_q[0] (D)
-====== ===== ===================== =====================================
+The reduced flow-list instance (synth-unit-olist) must synthesize to at most
+250,000 standard cells plus RAM macros, with no negative setup slack at the
+slow corner. Its 320 RAM macros are set by the storage: 256 fakeregfile_64x64
+for the four sublist row banks, 32 for the descriptor rows and 32
+fakeregfile_128x64 for the location table.
 
-The flip-flops of nmt_olist_flat sit mostly in pipeline copies of whole rows.
-The largest groups are given in the following table.
+make synth-unit-olist on the engine before the changes of section 4.3 did not
+finish, so it gives no cell count and no slack. It was stopped after 109
+minutes with SYN_CORES=2, 73 of them in the cell mapping step (ABC on the
+flattened design), while other builds shared the machine.
 
-================================== ========== =============================
-Register                           Flip-flops Content
-================================== ========== =============================
-desc_q                             38,627     Descriptor row per stage
-cmp_rows_q, enc_rows_q             24,576     Sublist rows at compare and
-                                              encode
-u_rows.read_hold_q, land_hold_q    24,576     Sublist rows held at read
-                                              and landing
-write_row_q, edit_rows_q,          17,408     Sublist rows at edit and
-edit_left, edit_right                         write
-================================== ========== =============================
+The cells of the engine by module are given in the following table, for the
+engine before the changes of section 4.3. They were taken with the steps of
+make stat-unit-olist, which synthesizes the elaborated design of
+synth-unit-olist again with its hierarchy kept. The counts are
+Yosys generic gates before cell mapping, so they show the shares of the
+modules rather than a cell count of the flow.
 
-4.2 Layout
+======================== ========= ========== ==================================
+Module                   Gates     Flip-flops Content
+======================== ========= ========== ==================================
+nmt_olist_edit, 2 copies 224,500   0          Row edits by encoded positions, for
+                                              the winner's and the pushed
+                                              entry's sublist
+nmt_olist_rows           201,134   24,585     Rows held for a bank wait and for a
+                                              compare-stage wait, bank selects,
+                                              bank write data
+nmt_olist_held           160,595   32,789     16 held descriptor rows, their
+                                              update and three read ports
+nmt_olist_min_tree,      102,029   669        Two 64-key row trees and one
+3 instances                                   32-slot descriptor tree
+nmt_olist_hazard         57,183    0          Dirty marks and pushed-key checks
+nmt_olist                54,754    22,077     Pipeline records and four
+                                              descriptor copies from the summary
+                                              to the plan stage
+nmt_olist_stages         52,039    0          Summary compares over 32 slots,
+                                              row compares over 64 entries
+nmt_olist_order          37,681    18,832     Records of the 16 operations not
+                                              past the plan stage
+nmt_olist_desc_update    31,057    0          Held descriptor update by pointer
+nmt_olist_row_path       24,624    24,576     Rows at the edit and waiting for
+                                              the write
+nmt_olist_writes         16,642    4,099      Pushed-id bits, location writes
+Other modules            32,045    5,587      Acceptance, response, edit stage,
+                                              issue, pool
+RAM macros               320       0
+Total                    994,603   133,214
+======================== ========= ========== ==================================
+
+Rows held in flops, the row edits and the multiplexers around them take about
+45 % of the gates. nmt_olist_rows holds three rows for a read that waits on a
+bank and three for an operation that waits in the compare stage, because one
+stall signal holds every stage, and it selected each row from the four banks
+twice, with the bank decoded from the pointer in the same cycle.
+nmt_olist_held keeps 16 descriptor rows of 2,032 bits with three 16-way read
+ports. The two copies of nmt_olist_edit (the winner's sublist and the pushed
+entry's sublist) each shift three 4,096-bit rows by encoded positions. The
+compare lanes are the summary compares over 32 slots and the row compares over
+64 entries in nmt_olist_stages, and the minimum trees are the two row trees of
+nmt_olist_finish and the descriptor tree of nmt_olist_stages.
+
+4.3 Area changes
+----------------
+
+The changes in the following table keep every result and cycle of the engine.
+
+======================= ======================================================
+Module                  Change
+======================= ======================================================
+nmt_olist_rows          The bank of each read is registered one-hot with the
+                        read, and one AND-OR select per row feeds both the
+                        read-stage hold and the landing stage. The bank write
+                        data is an AND-OR of the three rows under a one-hot
+                        select.
+nmt_olist_min_tree      Two-level trees take a small first group and a large
+                        last one (4 then 16 for 64 keys, 4 then 8 for 32
+                        slots), which needs 216 and 76 pair compares instead
+                        of 252 and 118. The last group is at most twice the
+                        radix.
+======================= ======================================================
+
+The engine tests and make rate-olist give the same results and the same
+rates and stall counts with these changes. make synth-unit-olist and make
+stat-unit-olist have not been run on the changed engine, so neither its cell
+count nor the timing of the 16-member last group of the row trees is
+measured.
+
+4.4 Layout
 ----------
 
 The layout of the reduced build (make pnr) holds the register file and the
@@ -226,10 +279,10 @@ from this document.
 =========================== ================================================
 Item                        Reason
 =========================== ================================================
-pnr-unit-olist              The reduced flow-list instance has about 770,000
-                            cells. The flow routes about 30,000 cells an hour
-                            and needs 18 GB for 60,000, so the run does not
-                            fit the build machines.
+pnr-unit-olist              The reduced flow-list instance has far more than
+                            250,000 cells (section 4.2). The flow routes about
+                            30,000 cells an hour and needs 18 GB for 60,000,
+                            so the run does not fit the build machines.
 pnr-unit-csr                The register file is laid out inside make pnr.
 Gate-level test of the      Not yet written.
 routed netlist
