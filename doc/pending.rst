@@ -188,5 +188,24 @@ test-pending-directed    Scripted cases with written expectations (equal
                          same kinds and one class taken in every slot
 ======================== =====================================================
 
-The unit is not part of the top yet, so make elab does not read it, and it
-has not been synthesized or timed.
+The unit has not been synthesized or timed.
+
+7. Use in the present scheduler
+===============================
+
+The present ``nmt_sched`` lists every tenant through the set: refill outcomes
+on the outcome port, tenant releases on the release port and new backlogs of
+the event lane on the event port, one listing per cycle in the order of the
+inputs. A decision of class c issues a PUSH_DEQ carrying the offered entry
+when the set holds exactly one entry of c, and a DEQ when it holds none.
+While the set holds two or more entries of the class chosen by the root, the
+oldest entry of the set is drained by a plain PUSH first, because an older
+entry with the same rank as the offered one would otherwise be pushed after
+it and lose the tie that its earlier listing should win. The set is also
+drained while it is full and before a command, which applies its effects to
+the class list with the set empty. A drained entry is held in one register
+until the tenant list takes its push, and no decision issues meanwhile.
+
+Because decisions do not overlap in the present scheduler, ``class_key`` is
+wired to the class keys of ``nmt_vtime`` but the choice of the carried entry
+does not depend on it.

@@ -737,23 +737,118 @@ against the present unit, and none of them is met yet.
 14. Present implementation
 ==========================
 
-The RTL does not implement this design yet. ``nmt_sched`` is a sequencer that
-applies commands, refill outcomes, releases, events and decisions one at a
-time, in the order of the block specification, section 7.2, on a logical cycle
-that runs behind the clock. Event and flow release jobs run in an event lane
-beside it (``nmt_sched_events``), refills in ``nmt_sched_refill``, and the
-time base of past cycles comes from ``nmt_sched_release_time``. Each grant
-carries the time base of its logical decision cycle. The release list follows
-the sequencer's logical cycle.
+14.1 Built state
+----------------
 
-The counters of section 11 are not driven, the class pending set is not
-built (refilled tenants are listed by plain PUSHes ahead of the decision), the
-deferral test DEQs the best candidate and pushes it back when it defers, and
-commands are applied by the sequencer in their logical cycle. A flow moved
-while in service or waiting is rebased by the event lane at its post-grant
-event or its release. The scheduler drives none of the list engine's
-decision options.
+The side-by-side paths of sections 2 to 8 are not built. ``nmt_sched`` is
+still a sequencer that applies commands, refill outcomes, releases, events and
+decisions one at a time in the order of the block specification, section 7.2,
+with an event lane (``nmt_sched_events``) and a refill unit
+(``nmt_sched_refill``) beside it. A decision is issued only when every input
+visible in its cycle has been applied and the decision before it has
+finished, so each grant carries the time base of its real decision cycle.
+Inputs are applied after their visibility cycles, which needs the time base of
+past cycles from ``nmt_sched_release_time``, and the release list follows the
+oldest input in hand rather than the clock. The present state of each part of
+the design is given in the following table.
 
-make rate-top measures 0.0226 grants per slot in each of its three variants
-against one grant per slot. The release timing and the other figures are
-given in Normanton-TM Known Issues, section 1.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Part of the design
+     - Present state
+   * - Decision path (section 2)
+     - One decision in flight. A DEQ, or a PUSH_DEQ carrying the pending
+       tenant of the class (section 14.2). The decision waits for the
+       tenant-list answer and the class charge before the next one.
+   * - Tenant rule (section 1.2)
+     - Not built. The sequencer order and the lane interlocks keep every
+       tenant read behind the decisions before it.
+   * - Class pending set (section 6)
+     - Built and in the top. Every listing enters it, and the carry rule of
+       section 14.2 replaces the best-entry choice.
+   * - Refill path (section 3)
+     - Stand-in of section 3.2. The refill DEQ removes the best candidate
+       and a deferring tenant pushes it back. The bound entry is not used
+       (section 14.3).
+   * - Event path, branches A and B (section 4)
+     - Stand-in. The event lane applies each event after its visibility
+       cycle in logical order.
+   * - Release path (section 5)
+     - Stand-in. The release list follows the sequencer's logical cycle,
+       with the time history.
+   * - Command path (section 7)
+     - Applied by the sequencer in its logical cycle, with the pending set
+       drained first.
+   * - Counters (section 11)
+     - Driven as given in section 14.4.
+
+14.2 Pending set carry rule
+---------------------------
+
+Every tenant listed by a refill outcome, a tenant release or a new backlog
+enters the class pending set, one listing per cycle in the order of the
+inputs. A decision of class c carries the offered entry in its PUSH_DEQ only
+when the set holds exactly one entry of c, and issues a DEQ when it holds
+none. While the set holds two or more entries of the class chosen by the
+root, the oldest entry of the set is drained by a plain PUSH first. The rule
+keeps the listing order of rank ties. An entry carried ahead of an older
+entry of its class with the same rank is placed before it in the class list,
+and the older one then loses a tie that its earlier listing should win
+(block specification, section 6.6). The set is also drained while it is full
+and before a command. A drained entry is held in one register until the
+tenant list takes its push, and no decision issues meanwhile.
+
+The design of section 6.1 carries the best entry whatever its age, which has
+the same tie fault once decisions overlap. It needs either a carry that
+never passes an older entry of equal rank, or a listing stamp in the engine's
+tie order.
+
+14.3 Bound entry and the listing time of a deferral
+---------------------------------------------------
+
+The bound entry of the list engine gives the deferral test of the block
+specification, section 6.5, exactly, including the clamp returned when the
+bound loses. It removes nothing when the bound wins, so the best candidate
+keeps its place in the flow list. The block specification, section 6.6,
+gives that candidate listing time d instead, which places it behind flows of
+equal rank listed before d. The two differ whenever such a tie exists, so the
+refill keeps the stand-in of section 3.2 until the specification settles
+which listing time holds.
+
+14.4 Counters
+-------------
+
+The counter pulses are driven as given in the following table. A decision
+slot is a cycle of phase 0 in which a class may take part, the grant FIFO has
+room and no decision issues.
+
+=================== ==========================================================
+Counter             Pulse
+=================== ==========================================================
+CNT_DECISION_WAITS  Each decision slot in which an input whose visibility
+                    cycle has come is queued or still being applied, and no
+                    command is due
+CNT_HAZARD_STALLS   Each cycle in which the flow list or the tenant list
+                    reports a hazard wait (the release list has no
+                    hazard-stall output)
+CNT_PENDING_FULL    Each plain PUSH drained from a full pending set while a
+                    class may take part and the grant FIFO has room
+CNT_COMMAND_SLOTS   Each decision slot in which a command is due or in hand
+=================== ==========================================================
+
+Slots in which the decision before is still in hand (its tenant-list answer,
+its grant and its class charge) are in none of the counters, so they remain
+the unexplained part of test-top-one-per-slot.
+
+14.5 Rate
+---------
+
+make rate-top-model measures 0.0226 grants per slot against one grant per
+slot, with CNT_DECISION_WAITS at 4,471 and CNT_COMMAND_SLOTS at 836 of the
+10,000 slots of its window. make test-top-one-per-slot measures 0.0223
+and 0.0225 decisions per slot in its class and spread variants, with 5,334
+of 9,807 and 5,308 of 9,805 slots without a decision explained by the
+counters, so the test still fails. The release timing and the
+other figures are given in Normanton-TM Known Issues, section 1.

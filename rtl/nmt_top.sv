@@ -238,24 +238,27 @@ module nmt_top
       .NUM_FLOWS  (NUM_FLOWS),
       .NUM_TENANTS(NUM_TENANTS)
   ) u_sched (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .evq        (evt_bus.sched),
-      .root       (root_bus.sched),
-      .ctl        (ctl_bus.sched),
-      .regs       (csr_bus.monitor),
-      .ft_evt     (ft_evt_bus.client),
-      .ft_sched   (ft_sched_bus.client),
-      .ft_cmd     (ft_cmd_bus.client),
-      .vt         (vtime_bus[0].client),
-      .sh         (shaper_bus[0].client),
-      .flows      (flow_list.client),
-      .tenants    (tenant_list.client),
-      .rel        (release_bus.client),
-      .init_done  (sched_init_done),
-      .grant      (csr_bus.grant),
-      .grant_class(csr_bus.grant_class),
-      .grant_len  (csr_bus.grant_len)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .evq              (evt_bus.sched),
+      .root             (root_bus.sched),
+      .ctl              (ctl_bus.sched),
+      .regs             (csr_bus.monitor),
+      .ft_evt           (ft_evt_bus.client),
+      .ft_sched         (ft_sched_bus.client),
+      .ft_cmd           (ft_cmd_bus.client),
+      .vt               (vtime_bus[0].client),
+      .sh               (shaper_bus[0].client),
+      .flows            (flow_list.client),
+      .tenants          (tenant_list.client),
+      .rel              (release_bus.client),
+      .init_done        (sched_init_done),
+      .grant            (csr_bus.grant),
+      .grant_class      (csr_bus.grant_class),
+      .grant_len        (csr_bus.grant_len),
+      .decision_held    (csr_bus.decision_wait),
+      .pending_full_slot(csr_bus.pending_full),
+      .command_slot     (csr_bus.command_slot)
   );
 
   // --------------------------------------------------------------------------
@@ -360,11 +363,6 @@ module nmt_top
   // The release unit does not yet report its engine's hazard waits apart
   // from its other stalls, so only the flow and tenant lists are counted.
   assign csr_bus.hazard_stall = flow_list.perf_hazard_stall || tenant_list.perf_hazard_stall;
-
-  // Scheduler slot events, not yet reported by the scheduler
-  assign csr_bus.decision_wait = 1'b0;
-  assign csr_bus.pending_full = 1'b0;
-  assign csr_bus.command_slot = 1'b0;
 
   always_comb begin
     csr_bus.error_event                    = evt_errors | ctl_errors;

@@ -72,6 +72,7 @@ rtl/chk/nmt_pool_chk.sv
 rtl/chk/nmt_olist_chk.sv
 rtl/chk/nmt_release_chk.sv
 rtl/chk/nmt_sched_chk.sv
+rtl/chk/nmt_sched_pending_chk.sv
 rtl/chk/nmt_sched_release_chk.sv
 rtl/chk/nmt_evt_chk.sv
 rtl/chk/nmt_ctl_chk.sv

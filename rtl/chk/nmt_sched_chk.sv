@@ -114,7 +114,15 @@ module nmt_sched_chk
     input logic         lane_order_hold,
     input logic         seq_job,
     input tenant_id_t   seq_tenant,
-    input logic         take_job
+    input logic         take_job,
+
+    // Class pending set
+    input logic decision_carry,
+    input logic carry_valid,
+    input logic carry_alone,
+    input logic drain_found,
+    input logic drain_hold,
+    input logic pending_empty
 );
 
   function automatic logic in_flight(input tenant_id_t probe);
@@ -128,6 +136,27 @@ module nmt_sched_chk
     end
     return found;
   endfunction
+
+  // --------------------------------------------------------------------------
+  // Class pending set
+  // --------------------------------------------------------------------------
+  a_pending_carry_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) take_decision && decision_carry |->
+                   carry_valid)
+  else $error("SCHED: decision carries a pending tenant that the set does not offer");
+
+  a_pending_carry_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) take_decision |-> carry_alone)
+  else $error("SCHED: decision with more than one pending tenant of its class");
+
+  a_pending_drain_held :
+  assert property (@(posedge clk) disable iff (!rst_n) drain_found |-> !drain_hold &&
+                   !take_decision)
+  else $error("SCHED: pending drain while a drained tenant waits or a decision issues");
+
+  a_pending_command :
+  assert property (@(posedge clk) disable iff (!rst_n) take_command |-> pending_empty)
+  else $error("SCHED: command taken with tenants in the pending set");
 
   // --------------------------------------------------------------------------
   // Logical order
@@ -526,6 +555,12 @@ endmodule
 
 `ifndef SYNTHESIS
 bind nmt_sched nmt_sched_chk u_sched_chk (
+    .decision_carry      (decision_carry),
+    .carry_valid         (best_valid[root.take_class]),
+    .carry_alone         (pending_class_q[root.take_class] <= 5'(1)),
+    .drain_found         (drain_found),
+    .drain_hold          (drain_hold_q),
+    .pending_empty       (pending_empty),
     .clk                 (clk),
     .rst_n               (rst_n),
     .init_done           (init_done),

@@ -23,7 +23,8 @@ module nmt_sched
     /* verilator lint_on UNUSEDPARAM */
     parameter int unsigned NUM_TENANTS   = TENANTS,
     parameter int unsigned OUTCOME_DEPTH = 128,
-    parameter int unsigned COMMAND_DEPTH = 4
+    parameter int unsigned COMMAND_DEPTH = 4,
+    parameter int unsigned PENDING       = 16
 ) (
     input logic clk,
     input logic rst_n,
@@ -47,7 +48,10 @@ module nmt_sched
     // Counter pulses
     output logic      grant,
     output class_id_t grant_class,
-    output len_t      grant_len
+    output len_t      grant_len,
+    output logic      decision_held,
+    output logic      pending_full_slot,
+    output logic      command_slot
 );
 
   localparam int unsigned TENANT_ADDR_W = $clog2(NUM_TENANTS);
@@ -264,6 +268,28 @@ module nmt_sched
   end
 
   assign tenants_quiet = tenants_flight_q == '0;
+
+  // --------------------------------------------------------------------------
+  // Class pending set
+  // --------------------------------------------------------------------------
+  // A listed tenant waits in the set until a decision of its class carries
+  // it in its PUSH_DEQ or a plain PUSH drains it into the class list.
+  localparam int unsigned PENDING_LEVEL_W = $clog2(PENDING + 1);
+
+  typedef logic [PENDING_LEVEL_W-1:0] pending_level_t;
+
+  logic           listing_room;
+  logic           pending_ready;
+  logic           pending_empty;
+  logic           decision_carry;
+  olist_entry_t   decision_entry;
+  logic           drain_request;
+  logic           drain_hold_q;
+  olist_entry_t   drain_entry_q;
+  class_id_t      drain_class_q;
+  logic           drain_push_ready;
+  logic           listed_last_q;
+  pending_level_t pending_class_q  [CLASSES];
 
   // --------------------------------------------------------------------------
   // Refills in flight
@@ -663,7 +689,7 @@ module nmt_sched
   assign take_continue = idle && !result_valid && dc_answered_q;
   assign job_open = idle && !result_valid && !dc_answered_q && refill_room;
   assign lane_open = init_done && !lane_busy && !seq_command;
-  assign take_command = job_open && pick_command && !command_blocked && !lane_busy;
+  assign take_command = job_open && pick_command && !command_blocked && !lane_busy && pending_empty;
   assign take_outcome = job_open && pick_outcome && !outcome_blocked && lane_allows_outcome;
   assign take_release_seq = job_open && pick_release && (rel.rel_kind == REL_TENANT) &&
       !release_blocked && lane_allows_release;
@@ -676,7 +702,7 @@ module nmt_sched
       root.take_valid &&
       tenants_quiet && evq.grant_room &&
       (outcome_level < LEVEL_W'(OUTCOME_DEPTH - 1 - REFILL_DEPTH)) &&
-      lane_allows_decision;
+      lane_allows_decision && pending_ready;
 
   assign command_pop = take_command;
   assign evq.event_pop = take_event;
@@ -818,10 +844,11 @@ module nmt_sched
   logic phase_1;
   logic vtime_waited;
 
-  assign phase_0      = ft_evt.phase == PHASE_0;
-  assign phase_1      = ft_cmd.phase == PHASE_1;
+  assign phase_0 = ft_evt.phase == PHASE_0;
+  assign phase_1 = ft_cmd.phase == PHASE_1;
   assign vtime_waited = vt.rsp_valid && (vt.rsp_ctx == CTX_W'(CTX_WAIT));
-  assign tenants_done = tenants.rsp_valid && (tenants.rsp_op == OL_DEQ);
+  assign tenants_done = tenants.rsp_valid &&
+      ((tenants.rsp_op == OL_DEQ) || (tenants.rsp_op == OL_PUSH_DEQ));
 
   // Command effect signals
   logic             cmd_done;
@@ -925,7 +952,6 @@ module nmt_sched
       .flow_q             (flow_q),
       .head_len_q         (head_len_q),
       .job_now_q          (job_now_q),
-      .listed_finish_q    (listed_finish_q),
       .phase_0            (phase_0),
       .phase_1            (phase_1),
       .record_q           (record_q),
@@ -951,6 +977,8 @@ module nmt_sched
       .table_rd_data      (table_rd_data),
       .tags_q             (tags_q),
       .take_decision      (take_decision),
+      .decision_carry     (decision_carry),
+      .decision_entry     (decision_entry),
       .tenant_q           (tenant_q),
       .tenants_done       (tenants_done),
       .vtime_key_q        (vtime_key_q),
@@ -989,7 +1017,7 @@ module nmt_sched
       .cmd_write_tenant   (cmd_write_tenant),
       .cmd_link_tenant    (cmd_link_tenant),
       .lane_tenant        (lane_tenant),
-      .lane_class         (lane_class),
+      .pending_push_class (drain_class_q),
       .lane_flow          (lane_flow),
       .lane_len           (lane_len),
       .lane_tags          (lane_tags),
@@ -1007,9 +1035,9 @@ module nmt_sched
       .lane_flows_valid   (lane_flows_valid),
       .lane_flows_entry   (lane_flows_entry),
       .lane_flows_ready   (lane_flows_ready),
-      .lane_tenants_valid (lane_tenants_valid),
-      .lane_tenants_entry (lane_tenants_entry),
-      .lane_tenants_ready (lane_tenants_ready),
+      .pending_push_valid (drain_hold_q),
+      .pending_push_entry (drain_entry_q),
+      .pending_push_ready (drain_push_ready),
       .lane_rel_valid     (lane_rel_valid),
       .lane_rel_kind      (lane_rel_kind),
       .lane_rel_id        (lane_rel_id),
@@ -1252,46 +1280,183 @@ module nmt_sched
   logic      class_listing;
   class_id_t listing_class;
 
-  assign seq_listing   = (state_q == SQ_ACT_PUSH) && tenants.dec_ready;
+  assign seq_listing   = (state_q == SQ_ACT_PUSH) && listing_room;
   assign lane_listing  = lane_tenants_valid && lane_tenants_ready;
   assign class_listing = seq_listing || lane_listing;
   assign listing_class = seq_listing ? record_q.cls : lane_class;
 
+  // Class pending set
+  // One listing enters the set per cycle, the sequencer's ahead of the
+  // lane's, so the set's listing order is the order of the inputs.
+  logic                         pending_full;
+  pending_level_t               pending_level;
+  logic                         drain_found;
+  tenant_id_t                   drain_tenant;
+  class_id_t                    drain_class;
+  key_t                         drain_start;
+  key_t                         drain_finish;
+  logic           [CLASSES-1:0] best_valid;
+  tenant_id_t                   best_tenant   [CLASSES];
+  key_t                         best_start    [CLASSES];
+  key_t                         best_finish   [CLASSES];
+  key_t                         class_key     [CLASSES];
+
+  for (genvar index = 0; index < CLASSES; index++) begin : g_class_key
+    assign class_key[index] = tag_key(vt.class_vtime[index]);
+  end
+
+  assign listing_room = !pending_full;
+  assign lane_tenants_ready = init_done && listing_room && (state_q != SQ_ACT_PUSH) &&
+      !take_decision;
+
+  nmt_sched_pending #(
+      .PENDING(PENDING)
+  ) u_pending (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .outcome_valid   (seq_listing && (job_kind_q == JOB_OUTCOME)),
+      .outcome_tenant  (tenant_q),
+      .outcome_class   (record_q.cls),
+      .outcome_start   (vtime_key_q),
+      .outcome_finish  (tag_key(listed_finish_q)),
+      .release_valid   (seq_listing && (job_kind_q != JOB_OUTCOME)),
+      .release_tenant  (tenant_q),
+      .release_class   (record_q.cls),
+      .release_start   (vtime_key_q),
+      .release_finish  (tag_key(listed_finish_q)),
+      .event_valid     (lane_listing),
+      .event_tenant    (tenant_id_t'(lane_tenants_entry.id)),
+      .event_class     (lane_class),
+      .event_start     (lane_tenants_entry.key),
+      .event_finish    (lane_tenants_entry.rank),
+      .class_key       (class_key),
+      .best_valid      (best_valid),
+      .best_tenant     (best_tenant),
+      .best_start      (best_start),
+      .best_finish     (best_finish),
+      .take_valid      (take_decision && decision_carry),
+      .take_class      (root.take_class),
+      .drain_valid     (drain_request),
+      .drain_any       (1'b1),
+      .drain_skip_class(root.take_class),
+      .drain_found     (drain_found),
+      .drain_tenant    (drain_tenant),
+      .drain_class     (drain_class),
+      .drain_start     (drain_start),
+      .drain_finish    (drain_finish),
+      .full            (pending_full),
+      .level           (pending_level)
+  );
+
+  // A decision carries the pending tenant of its class only when it is the
+  // class's one entry. An older entry of the class with an equal rank would
+  // otherwise be pushed behind it, against the listing order of ties, so the
+  // older entries are drained first.
+  assign decision_carry = pending_class_q[root.take_class] != '0;
+  assign decision_entry = '{
+          id: entry_id_t'(best_tenant[root.take_class]),
+          rank: best_finish[root.take_class],
+          key: best_start[root.take_class]
+      };
+
+  // A listing counts for the set's results two cycles on, and a drained
+  // entry is in neither the set nor the list until its push leaves.
+  assign pending_ready = !listed_last_q && !drain_hold_q &&
+      (pending_class_q[root.take_class] <= pending_level_t'(1));
+  assign pending_empty = (pending_level == '0) && !drain_hold_q;
+
+  // Drains go oldest first: for a full set, ahead of a command, and while
+  // the class chosen by the root holds more than one entry.
+  assign drain_request = init_done && !drain_hold_q && !take_decision &&
+      (pending_level != '0) &&
+      (pending_full || command_valid ||
+       (root.take_valid && (pending_class_q[root.take_class] > pending_level_t'(1))));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drain_hold_q  <= 1'b0;
+      listed_last_q <= 1'b0;
+      for (int unsigned index = 0; index < CLASSES; index++) begin
+        pending_class_q[index] <= '0;
+      end
+    end else begin
+      listed_last_q <= class_listing;
+      if (drain_found) begin
+        drain_hold_q <= 1'b1;
+      end else if (drain_push_ready) begin
+        drain_hold_q <= 1'b0;
+      end
+      for (int unsigned index = 0; index < CLASSES; index++) begin
+        pending_class_q[index] <= pending_class_q[index] +
+            pending_level_t'(class_listing && (listing_class == class_id_t'(index))) -
+            pending_level_t'(take_decision && decision_carry &&
+                             (root.take_class == class_id_t'(index))) -
+            pending_level_t'(drain_found && (drain_class == class_id_t'(index)));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (drain_found) begin
+      drain_class_q <= drain_class;
+      drain_entry_q <= '{id: entry_id_t'(drain_tenant), rank: drain_finish, key: drain_start};
+    end
+  end
+
+  // Slot counters
+  // A decision slot without a decision is counted as held when an input
+  // whose visibility cycle has come is still being applied, and as a
+  // command slot while a command is due or in hand. Slots lost to the
+  // decision before it are in neither count.
+  logic slot_open;
+  logic decision_in_hand;
+
+  assign slot_open = init_done && phase_0 && root.take_valid && evq.grant_room && !take_decision;
+  assign decision_in_hand = dc_pending_q || (charge_wait_q != '0) ||
+      (state_q == SQ_DC_RESULT) || (state_q == SQ_DC_TENANT) || (state_q == SQ_DC_GRANT) ||
+      (state_q == SQ_DC_CHARGE);
+
+  assign command_slot = slot_open && !decision_in_hand && (seq_command || command_due);
+  assign decision_held = slot_open && !decision_in_hand && !seq_command && !command_due &&
+      (!caught_up || refill_late || seq_job_q || lane_busy);
+  assign pending_full_slot = init_done && pending_full && drain_found && root.take_valid &&
+      evq.grant_room;
+
   nmt_sched_steps #(
       .CLASS_COUNT_W(CLASS_COUNT_W)
   ) u_steps (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .tenants_dec_ready(tenants.dec_ready),
-      .link_ready       (ft_cmd.link_ready),
-      .push_ready       (rel.push_ready),
-      .vt_req_ready     (vt.req_ready),
-      .class_listing    (class_listing),
-      .listing_class    (listing_class),
-      .class_q          (class_q),
-      .cmd_op_q         (cmd_op_q),
-      .grant_due_q      (grant_due_q),
-      .job_kind_q       (job_kind_q),
-      .phase_0          (phase_0),
-      .phase_1          (phase_1),
-      .record_q         (record_q),
-      .seq_vt_valid     (seq_vt_valid),
-      .table_rd_data    (table_rd_data),
-      .take_command     (take_command),
-      .take_continue    (take_continue),
-      .take_outcome     (take_outcome),
-      .take_release     (take_release_seq),
-      .take_result      (take_result),
-      .tenants_done     (tenants_done),
-      .vtime_waited     (vtime_waited),
-      .cmd_done         (cmd_done),
-      .cmd_leave        (cmd_leave),
-      .cmd_join         (cmd_join),
-      .cmd_class_q      (cmd_class_q),
-      .state_q          (state_q),
-      .request_done_q   (request_done_q),
-      .result_job_q     (result_job_q),
-      .class_count_q    (class_count_q)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .listing_ready (listing_room),
+      .link_ready    (ft_cmd.link_ready),
+      .push_ready    (rel.push_ready),
+      .vt_req_ready  (vt.req_ready),
+      .class_listing (class_listing),
+      .listing_class (listing_class),
+      .class_q       (class_q),
+      .cmd_op_q      (cmd_op_q),
+      .grant_due_q   (grant_due_q),
+      .job_kind_q    (job_kind_q),
+      .phase_0       (phase_0),
+      .phase_1       (phase_1),
+      .record_q      (record_q),
+      .seq_vt_valid  (seq_vt_valid),
+      .table_rd_data (table_rd_data),
+      .take_command  (take_command),
+      .take_continue (take_continue),
+      .take_outcome  (take_outcome),
+      .take_release  (take_release_seq),
+      .take_result   (take_result),
+      .tenants_done  (tenants_done),
+      .vtime_waited  (vtime_waited),
+      .cmd_done      (cmd_done),
+      .cmd_leave     (cmd_leave),
+      .cmd_join      (cmd_join),
+      .cmd_class_q   (cmd_class_q),
+      .state_q       (state_q),
+      .request_done_q(request_done_q),
+      .result_job_q  (result_job_q),
+      .class_count_q (class_count_q)
   );
 
   // --------------------------------------------------------------------------
@@ -1402,7 +1567,7 @@ module nmt_sched
       end
 
       SQ_ACT_PUSH: begin
-        if (tenants.dec_ready) begin
+        if (listing_room) begin
           record_q.phase  <= TENANT_LISTED;
           record_q.finish <= listed_finish_q;
         end

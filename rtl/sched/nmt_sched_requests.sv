@@ -43,7 +43,6 @@ module nmt_sched_requests
     input flow_id_t                   flow_q,
     input len_t                       head_len_q        [NUM_TENANTS],
     input time_t                      job_now_q,
-    input tag_t                       listed_finish_q,
     input logic                       phase_0,
     input logic                       phase_1,
     // Whole records come in, and each request uses a few of their fields.
@@ -78,6 +77,8 @@ module nmt_sched_requests
     input flow_tags_t                 tags_q,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                       take_decision,
+    input logic                       decision_carry,
+    input olist_entry_t               decision_entry,
     input tenant_id_t                 tenant_q,
     input logic                       tenants_done,
     input key_t                       vtime_key_q,
@@ -120,7 +121,7 @@ module nmt_sched_requests
 
     // Event lane
     input  tenant_id_t       lane_tenant,
-    input  class_id_t        lane_class,
+    input  class_id_t        pending_push_class,
     input  flow_id_t         lane_flow,
     input  len_t             lane_len,
     input  flow_tags_t       lane_tags,
@@ -138,9 +139,9 @@ module nmt_sched_requests
     input  logic             lane_flows_valid,
     input  olist_entry_t     lane_flows_entry,
     output logic             lane_flows_ready,
-    input  logic             lane_tenants_valid,
-    input  olist_entry_t     lane_tenants_entry,
-    output logic             lane_tenants_ready,
+    input  logic             pending_push_valid,
+    input  olist_entry_t     pending_push_entry,
+    output logic             pending_push_ready,
     input  logic             lane_rel_valid,
     input  release_kind_e    lane_rel_kind,
     input  entry_id_t        lane_rel_id,
@@ -296,12 +297,13 @@ module nmt_sched_requests
     // The root takes the length of a decision in the cycle of its answer
     root.charge_valid         = tenants_done;
 
-    // Decision: class DEQ with the lagged class key
+    // Decision: class DEQ, or PUSH_DEQ with the pending tenant
     if (take_decision) begin
       root.dec_valid     = 1'b1;
       tenants.dec_valid  = 1'b1;
-      tenants.dec_op     = OL_DEQ;
+      tenants.dec_op     = decision_carry ? OL_PUSH_DEQ : OL_DEQ;
       tenants.dec_parent = root.take_class;
+      tenants.dec_entry  = decision_entry;
       tenants.dec_key    = tag_key(vt.class_vtime[root.take_class]);
     end
 
@@ -386,16 +388,6 @@ module nmt_sched_requests
         rel.push_time  = wait_release_q;
       end
 
-      SQ_ACT_PUSH: begin
-        tenants.dec_valid = 1'b1;
-        tenants.dec_op = OL_PUSH;
-        tenants.dec_entry = '{
-            id: entry_id_t'(tenant_q),
-            rank: tag_key(listed_finish_q),
-            key: vtime_key_q
-        };
-      end
-
       SQ_OC_TENANT: table_rd_en = 1'b1;
 
       SQ_OC_CHOOSE: begin
@@ -477,12 +469,12 @@ module nmt_sched_requests
     end
 
     seq_tenants_valid  = tenants.dec_valid;
-    lane_tenants_ready = !seq_tenants_valid && tenants.dec_ready && init_done;
-    if (!seq_tenants_valid && lane_tenants_valid) begin
+    pending_push_ready = !seq_tenants_valid && tenants.dec_ready && init_done;
+    if (!seq_tenants_valid && pending_push_valid) begin
       tenants.dec_valid  = 1'b1;
       tenants.dec_op     = OL_PUSH;
-      tenants.dec_parent = lane_class;
-      tenants.dec_entry  = lane_tenants_entry;
+      tenants.dec_parent = pending_push_class;
+      tenants.dec_entry  = pending_push_entry;
       tenants.dec_key    = '0;
     end
 

@@ -11,7 +11,7 @@ module nmt_sched_steps
     input logic rst_n,
 
     // Unit handshakes
-    input logic tenants_dec_ready,
+    input logic listing_ready,
     input logic link_ready,
     input logic push_ready,
     input logic vt_req_ready,
@@ -139,7 +139,7 @@ module nmt_sched_steps
         end
 
         SQ_ACT_PUSH: begin
-          if (tenants_dec_ready) begin
+          if (listing_ready) begin
             state_q <= SQ_WRITE_BACK;
           end
         end

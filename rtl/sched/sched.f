@@ -12,4 +12,5 @@ rtl/sched/nmt_sched_steps.sv
 rtl/sched/nmt_sched_cmd_flush.sv
 rtl/sched/nmt_sched_events.sv
 rtl/sched/nmt_sched_cmd.sv
+rtl/sched/nmt_sched_pending.sv
 rtl/sched/nmt_sched.sv
