@@ -195,13 +195,12 @@ stays in service, and its post-grant event starts the next refill.
 3.2 Deferral test
 -----------------
 
-The deferral test is made by the refill itself once the engine offers the
-bound entry of architecture section 4.3. Until then the test of the present
-RTL stays: the refill DEQ removes the best listed candidate b, the test of the
-block specification, section 6.5, is made on the answer, and a deferring
-tenant pushes b back with listing time s. That push is the next flow-list
-request of the tenant, so it keeps the list order, and the tenant's next
-refill cannot start before it has been issued.
+The deferral test is made by the refill itself with the bound entry of
+architecture section 4.3: the refill started by a decision carries the granted
+flow as the bound (rank key(F_h + 64 x w_h^-1), key key(F_h)), which loses
+every tie. When the bound wins, nothing is removed, V_t keeps no clamp and
+the tenant defers. Every listed flow keeps its listing time (block
+specification, section 6.5).
 
 4. Event path
 =============
@@ -710,8 +709,8 @@ against the present unit, and none of them is met yet.
      - One operation per slot on one parent (present: about 20 cycles
        between same-parent operations). A decision request accepted in its
        decision cycle. The bound entry and the EXTRACT option of DEQ and
-       PUSH_DEQ (architecture section 3.2). The ``dec_pend`` inputs are not
-       used.
+       PUSH_DEQ (architecture section 3.2) are offered, the EXTRACT option by
+       a second pass.
    * - ``nmt_vtime``
      - Three request ports with the present protocol (decision, event and
        refill), one parent's requests applied in issue order across ports,
@@ -737,32 +736,116 @@ against the present unit, and none of them is met yet.
 14. Present implementation
 ==========================
 
-The RTL does not implement this design yet. ``nmt_sched`` is a sequencer that
-applies commands, refill outcomes, releases, events and decisions one at a
-time, in the order of the block specification, section 7.2, on a logical cycle
-that runs behind the clock. Event and flow release jobs run in an event lane
-beside it (``nmt_sched_events``), refills in ``nmt_sched_refill``, and the
-time base of past cycles comes from ``nmt_sched_release_time``. Each grant
-carries the time base of its logical decision cycle. The release list follows
-the sequencer's logical cycle.
+14.1 Built state
+----------------
 
-The class pending set is not built (refilled tenants are listed by plain
-PUSHes ahead of the decision), and commands are applied by the sequencer in
-their logical cycle. A flow moved while in service or waiting is rebased by
-the event lane at its post-grant event or its release.
+The side-by-side paths of sections 2 to 8 are not built. ``nmt_sched`` is
+still a sequencer that applies commands, refill outcomes, releases, events and
+decisions one at a time in the order of the block specification, section 7.2,
+with an event lane (``nmt_sched_events``) and a refill unit
+(``nmt_sched_refill``) beside it. A decision is issued only when every input
+visible in its cycle has been applied and the decision before it has
+finished, so each grant carries the time base of its real decision cycle.
+Inputs are applied after their visibility cycles, which needs the time base of
+past cycles from ``nmt_sched_release_time``, and the release list follows the
+oldest input in hand rather than the clock. The present state of each part of
+the design is given in the following table.
 
-The deferral test is made by the refill with the bound entry. The refill of
-a decision issues its flow-list DEQ with the granted flow as the bound (rank
-key(F_h + 64 x w_h^-1), key key(F_h)), and a refill at the end of a deferral
-carries none. When the bound wins, nothing is removed, V_t keeps no clamp and
-the tenant is reported as deferred. Every listed flow keeps its place and
-its listing time (block specification, section 6.5), so a deferral costs one
-flow-list operation. Returning flows are
-listed by plain PUSHes and never parked, so the refill issues no PUSH_DEQ.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Part of the design
+     - Present state
+   * - Decision path (section 2)
+     - One decision in flight. A DEQ, or a PUSH_DEQ carrying the pending
+       tenant of the class (section 14.2). The decision waits for the
+       tenant-list answer and the class charge before the next one.
+   * - Tenant rule (section 1.2)
+     - Not built. The sequencer order and the lane interlocks keep every
+       tenant read behind the decisions before it.
+   * - Class pending set (section 6)
+     - Built and in the top. Every listing enters it, and the carry rule of
+       section 14.2 replaces the best-entry choice.
+   * - Refill path (section 3)
+     - One refill unit beside the sequencer. The deferral test is made with
+       the bound entry (section 14.3). Returning flows are listed by plain
+       PUSHes and never parked, so the refill issues no PUSH_DEQ.
+   * - Event path, branches A and B (section 4)
+     - Stand-in. The event lane applies each event after its visibility
+       cycle in logical order.
+   * - Release path (section 5)
+     - Stand-in. The release list follows the sequencer's logical cycle,
+       with the time history.
+   * - Command path (section 7)
+     - Applied by the sequencer in its logical cycle, with the pending set
+       drained first. No command rides on a decision as its EXTRACT option
+       (section 14.5).
+   * - Counters (section 11)
+     - Driven as given in section 14.4.
+
+14.2 Pending set carry rule
+---------------------------
+
+Every tenant listed by a refill outcome, a tenant release or a new backlog
+enters the class pending set, one listing per cycle in the order of the
+inputs. A decision of class c carries the offered entry in its PUSH_DEQ only
+when the set holds exactly one entry of c, and issues a DEQ when it holds
+none. While the set holds two or more entries of the class chosen by the
+root, the oldest entry of the set is drained by a plain PUSH first. The rule
+keeps the listing order of rank ties. An entry carried ahead of an older
+entry of its class with the same rank is placed before it in the class list,
+and the older one then loses a tie that its earlier listing should win
+(block specification, section 6.6). The set is also drained while it is full
+and before a command. A drained entry is held in one register until the
+tenant list takes its push, and no decision issues meanwhile.
+
+The design of section 6.1 carries the best entry whatever its age, which has
+the same tie fault once decisions overlap. It needs either a carry that
+never passes an older entry of equal rank, or a listing stamp in the engine's
+tie order.
+
+14.3 Bound entry
+----------------
+
+The refill of a decision issues its flow-list DEQ with the granted flow as
+the bound entry (rank key(F_h + 64 x w_h^-1), key key(F_h)), and a refill at
+the end of a deferral carries none. The bound wins exactly when the block
+specification, section 6.5, defers the choice. Nothing is removed, V_t keeps
+no clamp, and every listed flow keeps its place and listing time, so a
+deferral costs one flow-list operation.
+
+14.4 Counters
+-------------
+
+The counter pulses are driven as given in the following table. A decision
+slot is a cycle of phase 0 in which a class may take part, the grant FIFO has
+room and no decision issues.
+
+=================== ==========================================================
+Counter             Pulse
+=================== ==========================================================
+CNT_DECISION_WAITS  Each decision slot in which an input whose visibility
+                    cycle has come is queued or still being applied, and no
+                    command is due
+CNT_HAZARD_STALLS   Each cycle in which the flow list or the tenant list
+                    reports a hazard wait (the release list has no
+                    hazard-stall output)
+CNT_PENDING_FULL    Each plain PUSH drained from a full pending set while a
+                    class may take part and the grant FIFO has room
+CNT_COMMAND_SLOTS   Each decision slot in which a command is due or in hand
+=================== ==========================================================
+
+Slots in which the decision before is still in hand (its tenant-list answer,
+its grant and its class charge) are in none of the counters, so they remain
+the unexplained part of test-top-one-per-slot.
+
+14.5 Commands
+-------------
 
 Tenant commands take a listed tenant out of its class list with an EXTRACT
-of their own, and none rides on a decision as its EXTRACT option. The
-sequencer's order does not allow a ride for either kind of command:
+of their own, and none rides on a decision as its EXTRACT option, because
+the sequencer's order does not allow it for either kind of command:
 
 - A weight change, and a withdrawn head that leaves the tenant another head,
   list the tenant again in the same class. That PUSH must follow the EXTRACT
@@ -775,15 +858,17 @@ sequencer's order does not allow a ride for either kind of command:
   no command starts while a decision is unanswered. A ride would keep the
   tenant in its old class list after the command has completed, until a
   decision of that class that need not come once the class count has fallen
-  to zero, and every later PUSH of the tenant into that class (an event, a
-  release or a command) would first have to issue the EXTRACT.
+  to zero, and every later PUSH of the tenant into that class would first
+  have to issue the EXTRACT.
 
-CNT_COMMAND_SLOTS stays tied low, with CNT_DECISION_WAITS and
-CNT_PENDING_FULL. The sequencer issues decisions one at a time when it is
-idle and has no decision slots, so a command delays the decisions behind it
-but displaces no slot.
+14.6 Rate
+---------
 
-make rate-top measures 0.0260, 0.0257 and 0.0257 grants per slot in its
-uniform, one-tenant and weight-dominant variants against one grant per
-slot. The release timing and the other figures are
-given in Normanton-TM Known Issues, section 1.
+make rate-top-model measures 0.0226 grants per slot against one grant per
+slot, with CNT_DECISION_WAITS at 4,471 and CNT_COMMAND_SLOTS at 836 of the
+10,000 slots of its window. make rate-top measures 0.0258, 0.0268 and 0.0254
+grants per slot in its uniform, one-tenant and weight-dominant variants. make test-top-one-per-slot measures 0.0223
+and 0.0225 decisions per slot in its class and spread variants, with 5,334
+of 9,807 and 5,308 of 9,805 slots without a decision explained by the
+counters, so the test still fails. The release timing and the
+other figures are given in Normanton-TM Known Issues, section 1.
