@@ -51,10 +51,12 @@ runs in make test and is reported there without failing the run.
        list, and its section 6.2 a class charge of at most eight cycles, or
        D_V = 18, for tenants listed in a class decided every slot.
    * - Scheduler counters
-     - CNT_DECISION_WAITS, CNT_PENDING_FULL and CNT_COMMAND_SLOTS are in the
-       register map, but their pulses are tied low in nmt_top, because the
-       sequencer has none of the waits they count and no decision slot that
-       a command could take. CNT_HAZARD_STALLS counts
+     - CNT_DECISION_WAITS, CNT_PENDING_FULL and CNT_COMMAND_SLOTS are
+       driven by the sequencer as the Normanton-TM Scheduler Design, section
+       14.4, gives them, counting decision slots rather than held cycles.
+       Slots in which the decision before is still in hand are in none of
+       them, so test-top-one-per-slot finds about 4,500 of its 9,800 empty
+       slots unexplained. CNT_HAZARD_STALLS counts
        the flow and tenant lists once a cycle and not the release list, whose
        interface has no hazard-stall output, while CNT_BANK_STALLS adds the
        stalls of every engine in a cycle.
@@ -72,10 +74,19 @@ runs in make test and is reported there without failing the run.
        shaper port and leaves record read 2 off, because the sequencer
        issues one request at a time. The three-port tag unit has not been
        synthesized (make synth-unit-vtime not run).
-   * - Class pending set not used
-     - nmt_sched_pending is built and passes its unit tests
-       (test-pending-random, test-pending-directed), but the scheduler does
-       not instantiate it yet, and it has not been synthesized or timed.
+   * - Class pending set carry rule
+     - Every listing enters nmt_sched_pending, but a class decision carries
+       a pending tenant in its PUSH_DEQ only when the set holds exactly one
+       tenant of that class. With two or more, the oldest is drained by a
+       plain PUSH first, which costs a tenant-list operation. Carrying the
+       best pending tenant whatever its age, as the architecture gives it,
+       breaks rank ties: a carried tenant that loses is placed ahead of an
+       older pending tenant of equal rank, which then loses a tie that its
+       earlier listing should win (block specification, section 6.6). The
+       architecture needs a carry that never passes an older tenant of equal
+       rank, or a listing stamp in the engine's tie order (Normanton-TM
+       Scheduler Design, section 14.2). The set has not been synthesized or
+       timed.
    * - Shared port order
      - The sequencer takes the tenant table, the tag unit, the shaper, the
        tenant list and the release push first, the event lane second and

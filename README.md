@@ -36,7 +36,7 @@ and every missed target.
 |---|---|
 | nmt_evt | Built, in the top; events checked and coalesced in their visibility cycle |
 | nmt_sched | Built, in the top; logical-order sequencer with an event lane and a refill unit beside it (the real-time paths of the scheduler design are not built) |
-| nmt_sched_pending | Class pending set of the real-time scheduler, built with its own testbench, not yet in the top |
+| nmt_sched_pending | Class pending set, in the top; a decision carries its tenant when it is the only one of its class |
 | nmt_ctl | Built, in the top; every command has its effect (in the scheduler's command job, and for a flow moved in service or waiting at its post-grant event or release in the event lane) |
 | nmt_olist, nmt_pool | Built, in the top as flow and tenant lists and in the release list, own testbench against a C sorted-list model and SymbiYosys proofs at small sizes; held descriptors and dirty sublists with one compare lane, PUSH_DEQ in one pass, row encode and edit in one stage, bound entry, EXTRACT option by a second issue |
 | nmt_release | Built, in the top, own testbench |
