@@ -147,7 +147,11 @@ runs in make test and is reported there without failing the run.
        the flow is flow 83 of tenant 27 in class 3, and the last grant is
        decided in cycle 69,339, after the tenant's flow 81 had its last
        frame granted in cycle 69,249. No error bit is set and no event is
-       dropped. The cause has not been found. The grant-time check itself
+       dropped. The same seed passes when the queue manager sends its
+       repeated unflagged events in 0, 20 or 50% of its free cycles
+       (+grant_time_unflagged on the model build), so the hang needs an
+       event in nearly every cycle. The cause has not been found. The
+       grant-time check itself
        passes: 767 grants leave at most 38 cycles after their decision cycle
        (18 on average) against the bound of 46 cycles.
    * - test-top-tenant-cmd-slots

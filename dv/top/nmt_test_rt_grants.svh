@@ -38,6 +38,7 @@ class nmt_test_rt_grant_time extends nmt_scenario_base;
     int unsigned late;
     int unsigned untimed;
     int unsigned used_classes;
+    int unsigned unflagged;
     longint leave;
     longint decision;
     longint delay;
@@ -64,7 +65,8 @@ class nmt_test_rt_grant_time extends nmt_scenario_base;
     stop_collector();
 
     foreach (flow_tenant[flow]) frames(flow, FRAMES_PER_FLOW, LEN_MIN, LEN_MAX);
-    env.qm.unflagged_percent = 100;
+    if (!$value$plusargs("grant_time_unflagged=%d", unflagged)) unflagged = 100;
+    env.qm.unflagged_percent = unflagged;
     env.qm.reply_delay_min   = 1;
     env.qm.reply_delay_max   = 8;
     env.dma.pattern          = READY_ALWAYS;
