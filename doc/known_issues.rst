@@ -226,29 +226,36 @@ runs in make test and is reported there without failing the run.
    * - List engine rate
      - Missed. make rate-olist measures 0.056 operations per cycle for the
        mixed-weight stream and 0.091 for the clamp-heavy stream on one parent
-       against 0.5, and 0.791 over 64 parents against 1.0, with
-       perf_hazard_stall at 143,463, 87,963 and 2,919 over the 8,000
-       operations of each stream. The mixed stream ran at 0.085 with 188
-       second passes before the decision options and the testbench's
-       hold-back of ids in flight were added, and takes 3,963 second passes
-       with them, for a cause not yet found (Normanton-TM Ordered-List
-       Engine, section 7.3). Earlier figures were 0.079, 0.083 and 0.794 before operations
-       sent back issued a cycle earlier, 0.048, 0.050 and 0.631 before the
-       eight-way minimum trees and the shared row encode and edit stage,
-       0.032, 0.050 and 0.631 before PUSH_DEQ in one pass, 0.383 over 64
-       parents before the held descriptors). The engine has held descriptor
-       rows updated in place by pointer, dirty sublists, one compare lane,
-       the lower bound on the minimum key of dirty sublists and PUSH_DEQ in
-       one pass. An operation that meets a dirty sublist is still sent back
-       to issue with its younger operations on the same parent and starts
-       again a cycle before the older operation finishes, about 11 cycles
-       per operation on one parent. Forwarded rows, more lanes, the write
-       buffer, the moved-id table, the freed-sublist hold, fix-ups, kept
-       minimums with the clamp in the same pass and sorted key arrays are
-       not built (section 7.2 of the engine specification lists each). The
-       specification's pipeline now takes the short same-parent loop, with
-       the row encode and the edit in one stage, and the one-parent streams
-       need its forwarded rows and kept minimums to gain further.
+       against 0.5, 0.791 over 64 parents against 1.0, and 0.061 for the
+       one-parent stream with both decision options, with perf_hazard_stall
+       at 141,865, 87,963, 2,919 and 130,400 and perf_replay at 3,882, 0, 0
+       and 2,985 over the 8,000 operations of each stream. The forwarded
+       target row and the narrower head-report wait (Normanton-TM
+       Ordered-List Engine, section 7.1) changed none of the four rates
+       (143,463, 87,963, 2,919 and 130,743 hazard waits before). The mixed
+       stream ran at 0.085 with 188 second passes before the decision
+       options and the testbench's hold-back of ids in flight were added,
+       and takes about 3,900 second passes with them, for a cause not yet
+       found (section 7.3). Earlier figures were 0.079, 0.083 and 0.794
+       before operations sent back issued a cycle earlier, 0.048, 0.050 and
+       0.631 before the eight-way minimum trees and the shared row encode
+       and edit stage, 0.032, 0.050 and 0.631 before PUSH_DEQ in one pass,
+       0.383 over 64 parents before the held descriptors. The engine has
+       held descriptor rows updated in place by pointer, dirty sublists, one
+       compare lane whose own sublist can be forwarded from the write stage,
+       a one-row write buffer or the RAM when only older targets made it
+       dirty, the lower bound on the minimum key of dirty sublists and
+       PUSH_DEQ in one pass. An operation that meets any other dirty
+       sublist is still sent back to issue with its younger operations on
+       the same parent and starts again a cycle before the older operation
+       finishes, about 11 cycles per operation on one parent. Forwarded
+       neighbour and push rows, more lanes, the moved-id table, the
+       freed-sublist hold, fix-ups, kept minimums with the clamp in the same
+       pass and sorted key arrays are not built (section 7.2 of the engine
+       specification lists each), and one stall signal still holds every
+       stage. The one-parent streams need the forwarded neighbours, the
+       single-pass PUSH_DEQ in every case and the kept minimums to gain
+       further.
    * - List engine EXTRACT option
      - Not built in one pass. A DEQ or PUSH_DEQ that carries the EXTRACT
        option of list engine specification section 4.2 issues as an EXTRACT

@@ -563,11 +563,12 @@ The RTL implements the ports and the behaviour of sections 3 and 4 with a
 first step of the pipeline of section 6: held descriptors updated in place,
 dirty sublists, a single compare lane, the lower bound on the minimum key
 of dirty sublists, PUSH_DEQ in one pass in most cases, and the row encode
-and the edit in one stage. It has no forwarded rows, so an operation that
-meets a dirty sublist is sent back to issue and waits for the older
-operation to finish. Its stages differ from those of section 6.1 and are
-listed in the following table, counted from the cycle in which an
-operation issues.
+and the edit in one stage. It forwards the row of an operation's own
+sublist from the older operation that last targeted it in the restricted
+case given below, and an operation that meets any other dirty sublist is
+sent back to issue and waits for the older operation to finish. Its stages
+differ from those of section 6.1 and are listed in the following table,
+counted from the cycle in which an operation issues.
 
 ===== ======= ================================================================
 Cycle Stage   Work
@@ -617,7 +618,7 @@ In its plan stage an operation checks that its single lane is clean. It
 waits when any of the following holds:
 
 * its target, or a neighbour that a borrow or spill of it would use, is
-  dirty;
+  dirty, unless the target is forwarded as described below;
 * for DEQ and PUSH_DEQ, a sublist before the first eligible one is dirty
   and an older operation in flight pushes an entry whose key precedes or
   equals the request key;
@@ -626,14 +627,50 @@ waits when any of the following holds:
   minimum key is dirty or an older operation in flight pushes an entry whose
   key precedes or equals the clamped key;
 * for a push, the sublist after its target is dirty;
-* its target is one of the first two sublists and the other one is dirty
-  (head reports);
+* for the head report, its target is the second sublist and the first one
+  is dirty, or its target is the first sublist, holds at most ``HEAD_N`` + 1
+  entries and one of the first three sublists is dirty, or the pushed entry
+  of a PUSH_DEQ goes into one of the first two sublists and one of the first
+  three is dirty;
 * the list is empty or within the pipeline depth of full while older
   operations on the parent are in flight;
 * an EXTRACT read the location table while an older operation on its
   parent was in flight;
 * an older PUSH_DEQ's second pass may change the first entries or the
   sublists of its removal.
+
+A first sublist that keeps more than ``HEAD_N`` + 1 entries gives the head
+report alone, and a change to the second sublist needs only the first one,
+which must then be clean because no in-flight operation may free it or put
+a new sublist after it.
+
+The target of a DEQ or PUSH_DEQ with an eligible sublist, of a DEQ_HEAD or
+of a PUSH is forwarded instead of waiting when all of the following hold:
+
+* every older operation in flight that marked the target marked it as its
+  own target, and none of them is a second pass;
+* the newest of them is two, three or four cycles ahead, so that it is in
+  the compare, edit or write stage while the younger one plans;
+* the stale count of the target is at least 12 + ``HEAD_N``, and it is
+  below ``ENTRIES`` - 10 or the operation is a removal whose target can
+  only have lost entries since the summary stage (no push targets it and
+  no push, spill, split or borrow of an older operation marks it) and,
+  when full, has no partly full neighbour;
+* for DEQ and PUSH_DEQ, the newest older operation's row holds at least
+  two entries eligible under the request key before that operation's edit,
+  or one after it, because the edit removes at most one;
+* for PUSH, the sublist before the target is clean, because entries may
+  have left the front of the target.
+
+The margin of 10 is the number of operations on the parent that can change
+the sublist between the summary and the plan stage, each by one entry, so
+the plan made from the stale count stays right and the target is never
+emptied, split or borrowed into. The compare stage then takes the row from
+the edited row register of the write stage (two cycles ahead), from a
+one-row write buffer (three cycles ahead, because the RAM read of that
+cycle returned the old contents) or from the RAM (four cycles ahead), and
+the count from that operation's record. Builds with four-entry sublists
+never forward.
 
 The two checks on dirty sublists use the lower bound of section 6.6. A
 removal only raises the minimum key of a sublist and entries move only
@@ -697,7 +734,8 @@ Mechanism                          Present RTL
 ================================== ==========================================
 Same-parent operations one slot    Not built. Operations on one parent
 apart (6.1)                        overlap only while each one's lane is
-                                   clean. An operation that meets a dirty
+                                   clean or its target is forwarded (7.1).
+                                   An operation that meets another dirty
                                    sublist is sent back to issue and starts
                                    again a cycle before the older operation
                                    finishes, about 11 cycles per operation.
@@ -712,10 +750,14 @@ by pointer (6.2)                   stage, two stages after the row write.
                                    cover every change.
 Dirty sublists (6.3)               Built, from the plan stage to the end of
                                    the operation.
-Compare lanes, forwarded rows and  Not built. One lane, and a dirty lane
-write buffer (6.3)                 sends the operation back to issue. There
-                                   is no write buffer and no edited-row
-                                   forwarding.
+Compare lanes, forwarded rows and  Partly built. One lane. The target of
+write buffer (6.3)                 a DEQ or PUSH_DEQ with an eligible
+                                   sublist, a DEQ_HEAD or a PUSH is
+                                   forwarded in the case of 7.1, from the
+                                   edited row register of the write stage,
+                                   a one-row write buffer or the RAM. Any
+                                   other dirty lane or neighbour sends the
+                                   operation back to issue.
 Fix-up operations (6.3)            Not built, and not needed with one lane.
 Moved ids for EXTRACT (6.4)        Not built. EXTRACT waits for the older
                                    operations on its parent.
@@ -761,9 +803,10 @@ land, are edited and wait (6.1)    are kept in hold registers for a stall of
                                    the read stage, in hold registers for a
                                    stall of the compare stage and in one
                                    pipeline copy that the edit reads, and
-                                   three edited rows wait for the write, so
-                                   twelve rows sit in flops. One stall
-                                   signal holds every stage.
+                                   three edited rows wait for the write,
+                                   and one edited row waits in the write
+                                   buffer, so thirteen rows sit in flops.
+                                   One stall signal holds every stage.
 Ready without a parent lookup      Built, with the bucket counts above.
 (6.2)
 Pushed-id bits for EXTRACT (5)     Built.
@@ -777,29 +820,46 @@ make rate-olist gives the operation rates in the following table for the
 engine that serializes each parent, for the engine with held descriptors
 and one clean lane, for that engine with the stale-minimum bound and the
 hold of operations sent back to issue, for that engine with PUSH_DEQ in one
-pass, and for the present RTL, which adds the eight-way minimum trees, the
-row encode and edit in one stage, and the issue of operations sent back
-one cycle before the older operation's last stage.
+pass, for that engine with the eight-way minimum trees, the row encode and
+edit in one stage and the issue of operations sent back one cycle before
+the older operation's last stage (short loop), and for the present RTL,
+which adds the forwarded target row and the head-report rule of 7.1.
 
-=================== ====== ========== ======== =========== ======== =======
-Stream              Target Serialized One lane Stale bound One pass Present
-=================== ====== ========== ======== =========== ======== =======
-One parent, mixed   0.5    0.031      0.031    0.032       0.048    0.056
-One parent, clamp   0.5    0.048      0.048    0.050       0.050    0.091
-64 parents          1.0    0.383      0.614    0.631       0.631    0.791
-=================== ====== ========== ======== =========== ======== =======
+=================== ====== ========== ======== =========== ======== ===== =======
+Stream              Target Serialized One lane Stale bound One pass Short Present
+                                                                    loop
+=================== ====== ========== ======== =========== ======== ===== =======
+One parent, mixed   0.5    0.031      0.031    0.032       0.048    0.056 0.056
+One parent, clamp   0.5    0.048      0.048    0.050       0.050    0.091 0.091
+64 parents          1.0    0.383      0.614    0.631       0.631    0.791 0.791
+One parent, options 0.5                                             0.061 0.061
+=================== ====== ========== ======== =========== ======== ===== =======
 
 The stall counters of the same runs are given in the following table as
-totals over the 8,000 operations of each stream, for the engine with
-PUSH_DEQ in one pass and the present RTL.
+totals over the 8,000 operations of each stream.
 
-=================== ================= =============== ===========
-Stream              perf_hazard_stall perf_bank_stall perf_replay
-=================== ================= =============== ===========
-One parent, mixed   166,523; 143,463  3,779; 62       188; 3,963
-One parent, clamp   159,958; 87,963   0; 0            0; 0
-64 parents          6,241; 2,919      0; 0            0; 0
-=================== ================= =============== ===========
+=================== ========== ================= =============== ===========
+Stream              Engine     perf_hazard_stall perf_bank_stall perf_replay
+=================== ========== ================= =============== ===========
+One parent, mixed   One pass   166,523           3,779           188
+One parent, mixed   Short loop 143,463           62              3,963
+One parent, mixed   Present    141,865           108             3,882
+One parent, clamp   One pass   159,958           0               0
+One parent, clamp   Short loop 87,963            0               0
+One parent, clamp   Present    87,963            0               0
+64 parents          One pass   6,241             0               0
+64 parents          Short loop 2,919             0               0
+64 parents          Present    2,919             0               0
+One parent, options Short loop 130,743           3,354           2,983
+One parent, options Present    130,400           3,223           2,985
+=================== ========== ================= =============== ===========
+
+The forwarded target row leaves the rates as they were. It removes only the
+wait on a dirty target, and the operations of these streams are still sent
+back by the other conditions of 7.1, chiefly a dirty neighbour of a full
+target and the barrier of an older PUSH_DEQ's second pass in the mixed
+stream and the clamp in the clamp-heavy stream, which the forwarded row
+does not cover.
 
 Before the decision options and the testbench's hold-back of ids whose
 removal is in flight were added, the same RTL pipeline gave 0.085 for the

@@ -14,7 +14,8 @@ module nmt_olist_chk
     parameter int unsigned PARENT_W   = 10,
     parameter int unsigned STAGES     = 24,
     parameter int unsigned DESC_W     = 64,
-    parameter int unsigned ROW_ADDR_W = 6
+    parameter int unsigned ROW_ADDR_W = 6,
+    parameter int unsigned HELD_W     = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -56,7 +57,17 @@ module nmt_olist_chk
     input logic         [                             DESC_W-1:0] desc_wr_data,
     input logic         [                              BANKS-1:0] bank_wr_en,
     input logic         [                         ROW_ADDR_W-1:0] bank_wr_addr [BANKS],
-    input olist_entry_t [                            ENTRIES-1:0] bank_wr_data [BANKS]
+    input olist_entry_t [                            ENTRIES-1:0] bank_wr_data [BANKS],
+
+    // Forwarded target rows
+    input logic                                                 land_valid,
+    input logic [                                          1:0] land_source,
+    input logic [((POOL_SIZE > 1) ? $clog2(POOL_SIZE) : 1)-1:0] land_ptr,
+    input logic [                                   HELD_W-1:0] land_held,
+    input logic                                                 source_valid,
+    input logic [((POOL_SIZE > 1) ? $clog2(POOL_SIZE) : 1)-1:0] source_ptr,
+    input logic [                                   HELD_W-1:0] source_held,
+    input logic                                                 source_freed
 );
 
   localparam int unsigned LIST_MAX = ENTRIES * SLOTS / 2;
@@ -369,6 +380,32 @@ module nmt_olist_chk
   else $error("PUSH_DEQ returned EMPTY");
 
   // --------------------------------------------------------------------------
+  // Forwarded target rows
+  // --------------------------------------------------------------------------
+  // A forwarded row comes from the operation two, three or four stages
+  // ahead, which holds the same sublist of the same parent as its target.
+  a_forward_source :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      land_valid && land_source != '0 |-> source_valid && source_ptr == land_ptr &&
+      source_held == land_held)
+  else $error("forwarded row from stage %0d does not hold sublist %0d", land_source, land_ptr);
+
+  // A forwarded sublist is never emptied by the operation it comes from.
+  a_forward_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      land_valid && land_source != '0 |-> !source_freed)
+  else $error("forwarded row of sublist %0d, which its source freed", land_ptr);
+
+  c_forward_write :
+  cover property (@(posedge clk) disable iff (!rst_n) land_valid && land_source == 2'd1);
+
+  c_forward_buffer :
+  cover property (@(posedge clk) disable iff (!rst_n) land_valid && land_source == 2'd2);
+
+  c_forward_ram :
+  cover property (@(posedge clk) disable iff (!rst_n) land_valid && land_source == 2'd3);
+
+  // --------------------------------------------------------------------------
   // Progress
   // --------------------------------------------------------------------------
   logic [$clog2(STALL_LIMIT+1)-1:0] stalled_q;
@@ -412,7 +449,8 @@ bind nmt_olist nmt_olist_chk #(
     .PARENT_W  (PARENT_W),
     .STAGES    (STAGES),
     .DESC_W    ($bits(desc_t)),
-    .ROW_ADDR_W(ROW_ADDR_W)
+    .ROW_ADDR_W(ROW_ADDR_W),
+    .HELD_W    (HELD_W)
 ) u_olist_chk (
     .clk            (bus.clk),
     .rst_n          (bus.rst_n),
@@ -450,6 +488,14 @@ bind nmt_olist nmt_olist_chk #(
     .desc_wr_data   (desc_wr_data),
     .bank_wr_en     (bank_wr_en),
     .bank_wr_addr   (bank_wr_addr),
-    .bank_wr_data   (bank_wr_data)
+    .bank_wr_data   (bank_wr_data),
+    .land_valid     (pipe[ST_ROW_LAND].valid),
+    .land_source    (pipe[ST_ROW_LAND].fwd_source),
+    .land_ptr       (pipe[ST_ROW_LAND].ptr_target),
+    .land_held      (pipe[ST_ROW_LAND].held),
+    .source_valid   (pipe[ST_WRITE+int'(pipe[ST_ROW_LAND].fwd_source)-1].valid),
+    .source_ptr     (pipe[ST_WRITE+int'(pipe[ST_ROW_LAND].fwd_source)-1].ptr_target),
+    .source_held    (pipe[ST_WRITE+int'(pipe[ST_ROW_LAND].fwd_source)-1].held),
+    .source_freed   (pipe[ST_WRITE+int'(pipe[ST_ROW_LAND].fwd_source)-1].target_freed)
 );
 `endif

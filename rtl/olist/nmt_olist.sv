@@ -387,6 +387,20 @@ module nmt_olist
   // --------------------------------------------------------------------------
   // Summary and row compare stages
   // --------------------------------------------------------------------------
+  // Exact count of a forwarded target, from the operation it comes from
+  count_t land_count;
+  row_t   edit_target;
+  row_t   write_rows  [2];
+
+  always_comb begin
+    case (pipe[ST_ROW_LAND].fwd_source)
+      FWD_WRITE:  land_count = pipe[ST_WRITE].target_count_new;
+      FWD_BUFFER: land_count = pipe[ST_WRITE+1].target_count_new;
+      FWD_RAM:    land_count = pipe[ST_WRITE+2].target_count_new;
+      default:    land_count = pipe[ST_ROW_LAND].count_target;
+    endcase
+  end
+
   op_t  summary_next;
   op_t  encode_next;
   op_t  choose_next;
@@ -423,6 +437,7 @@ module nmt_olist
       .plan_desc       (desc_q[ST_PLAN-ST_SUMMARY]),
       .plan_out        (plan_next),
       .compare_in      (pipe[ST_ROW_CMP]),
+      .compare_count   (land_count),
       .compare_row     (compare_row),
       .compare_push_row(compare_push_row),
       .compare_out     (compare_next),
@@ -432,10 +447,12 @@ module nmt_olist
 
   // Same-parent hazards
   logic [SLOTS-1:0] dirty_early;
+  logic [SLOTS-1:0] grow_early;
   logic             older_early;
   logic             push_early;
   logic             push_any_early;
   logic             loc_risk;
+  logic [      1:0] plan_forward;
 
   nmt_olist_hazard #(
       .PARENTS  (PARENTS),
@@ -455,10 +472,16 @@ module nmt_olist
       .summary_desc(desc_q[0]),
       .plan_desc   (desc_q[ST_PLAN-ST_SUMMARY]),
       .dirty_early (dirty_early),
+      .grow_early  (grow_early),
       .older_early (older_early),
       .push_early  (push_early),
       .push_any    (push_any_early),
+      .land_row    (compare_row),
+      .land_count  (land_count),
+      .edit_row    (edit_target),
+      .write_row   (write_rows[0]),
       .plan_hazard (plan_hazard),
+      .plan_forward(plan_forward),
       .loc_risk    (loc_risk)
   );
 
@@ -475,12 +498,14 @@ module nmt_olist
     next_op[ST_DESC_READ].loc_risk     = loc_risk;
     next_op[ST_SUMMARY]                = summary_next;
     next_op[ST_SUMMARY].dirty_early    = dirty_early;
+    next_op[ST_SUMMARY].grow_early     = grow_early;
     next_op[ST_SUMMARY].older_early    = older_early;
     next_op[ST_SUMMARY].push_early     = push_early;
     next_op[ST_SUMMARY].push_any_early = push_any_early;
     next_op[ST_ENCODE]                 = encode_next;
     next_op[ST_CHOOSE]                 = choose_next;
     next_op[ST_PLAN]                   = plan_next;
+    next_op[ST_PLAN].fwd_source        = plan_forward;
     next_op[ST_ROW_CMP]                = compare_next;
     next_op[ST_EDIT]                   = edit_next;
   end
@@ -492,9 +517,7 @@ module nmt_olist
   logic [ROW_ADDR_W-1:0] bank_wr_addr    [BANKS];
   row_t                  bank_wr_data    [BANKS];
   row_t                  edit_left;
-  row_t                  edit_target;
   row_t                  edit_right;
-  row_t                  write_rows      [    2];
   logic                  stall_row_write;
   logic                  stall_loc_write;
 

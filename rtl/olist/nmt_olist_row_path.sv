@@ -107,13 +107,15 @@ module nmt_olist_row_path
   // --------------------------------------------------------------------------
   // Row scheduling
   // --------------------------------------------------------------------------
-  ptr_t                  read_ptr   [ ROW_READS];
-  ptr_t                  land_ptr   [ ROW_READS];
+  ptr_t                  read_ptr       [ ROW_READS];
+  ptr_t                  land_ptr       [ ROW_READS];
   logic [ ROW_READS-1:0] read_need;
-  row_t                  land_rows  [ ROW_READS];
-  row_t                  enc_rows_q [ ROW_READS];
-  row_t                  write_row_q[ROW_WRITES];
-  ptr_t                  write_ptr  [ROW_WRITES];
+  row_t                  land_rows      [ ROW_READS];
+  row_t                  enc_rows_q     [ ROW_READS];
+  row_t                  write_row_q    [ROW_WRITES];
+  row_t                  write_buffer_q;
+  row_t                  land_target;
+  ptr_t                  write_ptr      [ROW_WRITES];
   logic [ROW_WRITES-1:0] write_need;
 
   always_comb begin
@@ -178,18 +180,31 @@ module nmt_olist_row_path
   // --------------------------------------------------------------------------
   // Row registers
   // --------------------------------------------------------------------------
+  // A dirty target lands from the newest older operation on it: from its
+  // edited row in the write stage, or from the write buffer in the cycle
+  // after, when the RAM read of the same cycle returned the old contents.
+  always_comb begin
+    case (land_op.fwd_source)
+      FWD_WRITE:  land_target = write_row_q[0];
+      FWD_BUFFER: land_target = write_buffer_q;
+      default:    land_target = land_rows[ROW_TARGET];
+    endcase
+  end
+
   always_ff @(posedge clk) begin
     if (advance) begin
       for (int unsigned row = 0; row < ROW_READS; row++) begin
         enc_rows_q[row] <= land_rows[row];
       end
-      write_row_q[0] <= edited_target;
-      write_row_q[1] <= edited_other;
-      write_row_q[2] <= edited_spill;
+      enc_rows_q[ROW_TARGET] <= land_target;
+      write_row_q[0]         <= edited_target;
+      write_row_q[1]         <= edited_other;
+      write_row_q[2]         <= edited_spill;
+      write_buffer_q         <= write_row_q[0];
     end
   end
 
-  assign compare_row      = land_rows[ROW_TARGET];
+  assign compare_row      = land_target;
   assign compare_push_row = land_rows[ROW_LEFT];
   assign edit_left        = enc_rows_q[ROW_LEFT];
   assign edit_target      = enc_rows_q[ROW_TARGET];

@@ -33,6 +33,7 @@ module nmt_olist_stages
     plan_desc,
     plan_out,
     compare_in,
+    compare_count,
     compare_row,
     compare_push_row,
     compare_out,
@@ -69,6 +70,7 @@ module nmt_olist_stages
 
   // Row compares and encodes
   input op_t compare_in;
+  input count_t compare_count;
   input row_t compare_row;
   input row_t compare_push_row;
   output op_t compare_out;
@@ -341,7 +343,8 @@ module nmt_olist_stages
     // Row compares
     begin
       op_t op;
-      op = compare_in;
+      op              = compare_in;
+      op.count_target = compare_count;
       for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
         logic live;
         live                    = CNT_W'(entry) < op.count_target;

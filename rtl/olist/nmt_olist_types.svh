@@ -88,6 +88,12 @@ typedef enum logic [2:0] {
   KIND_BAD      = 3'd6
 } kind_e;
 
+// Source of a forwarded target row in the compare stage
+localparam logic [1:0] FWD_NONE = 2'd0;
+localparam logic [1:0] FWD_WRITE = 2'd1;
+localparam logic [1:0] FWD_BUFFER = 2'd2;
+localparam logic [1:0] FWD_RAM = 2'd3;
+
 localparam logic [1:0] OTHER_LEFT = 2'd1;
 localparam logic [1:0] OTHER_RIGHT = 2'd2;
 localparam logic [1:0] OTHER_NEW = 2'd3;
@@ -116,6 +122,7 @@ typedef struct packed {
   logic                      loc_risk;
   logic                      older_early;
   logic [SLOTS-1:0]          dirty_early;
+  logic [SLOTS-1:0]          grow_early;
   logic                      push_early;
   logic                      push_any_early;
   logic                      barrier;
@@ -123,6 +130,7 @@ typedef struct packed {
   logic                      mark_push_right;
   ptr_t                      ptr_push;
   ptr_t                      ptr_push_right;
+  logic [1:0]                fwd_source;
   // Pushed entry of a PUSH_DEQ edited in the same pass
   logic                      side_push;
   logic                      push_split_right;
