@@ -1,9 +1,10 @@
 # ============================================================================
-# test.mk : list-engine runs that lean on forwarded rows
+# test.mk : list-engine runs on one busy parent at a time
 # ============================================================================
-# Same testbench and builds as the engine unit tests. Each run keeps one or
-# two parents busy back to back, so most decisions meet a sublist that an
-# older operation is still editing.
+# Same testbench and builds as the engine unit tests. Each run issues its
+# operations on one parent at a time, so that decisions meet sublists that
+# older operations are still editing and some of them take a forwarded
+# target row.
 #
 # name : build : scenario : seed name : plusargs
 OLIST_FWD_TESTS := \
