@@ -387,7 +387,16 @@ runs in make test and is reported there without failing the run.
        m055 cover the event lane and the command unit. No rows were drawn
        for the engine modules that have none, for nmt_sched_cmd_flush.sv
        (the draw over it and nmt_sched_cmd.sv took two lines of the latter)
-       or for nmt_sched_pending.sv.
+       or for nmt_sched_pending.sv, now in the top. A draw over them was made
+       and not committed or run, because two of its three engine rows fell
+       in the minimum tree's group-size function, which is evaluated at
+       elaboration. A fault there changes only the tree's shape, which gives
+       the same minimum for every set of keys within half range, so no test
+       can catch it, and eqy cannot prove it equivalent without that
+       assumption. The drawing script must leave elaboration-time functions
+       out before these units are drawn. Rows that moved with the changes to
+       the scheduler, the engine and the tag and shaper units follow their
+       lines (m049 to line 522).
    * - Gate-level test
      - Not written. The routed netlist of make pnr has not been simulated
        from unknown state in Icarus.
