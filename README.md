@@ -81,12 +81,12 @@ slot for the block.
 | List-engine operations per cycle, one parent, mixed weights | `make rate-olist` | 0.056 (0.085 before the decision options), target 0.5 missed |
 | List-engine operations per cycle, one parent, clamp-heavy | `make rate-olist` | 0.091, target 0.5 missed |
 | List-engine operations per cycle, 64 parents | `make rate-olist` | 0.791, target 1.0 missed |
-| List-engine and pool proofs at small sizes | `make formal` | Results, loss, order and progress bounded at 32 and 35 steps, pool conservation unbounded, all pass (about 22 minutes, outside CI) |
+| List-engine and pool proofs at small sizes | `make formal` | Pool conservation unbounded passes; the bounded list proofs (32 and 35 steps) reached their 1,800-second limit on the present engine under load and count as failed (outside CI) |
 | Line and branch coverage of the RTL, reduced build | `make coverage` | 94.9% of lines, 88.5% of branches, target 90% missed (outside CI) |
-| Reduced flow-list engine after synthesis | `make synth-unit-olist` | 525,297 cells, 66,799 flops, 352 macros (before the held descriptors; timing not reported), target 250,000 cells missed |
+| Reduced flow-list engine after synthesis | `make synth-unit-olist` | Did not finish on the present engine (stopped after 109 minutes); 525,297 cells before the held descriptors, target 250,000 cells missed |
 | Release list without its engine (64 tenants), slow corner after synthesis | `make synth-unit-release` | 174,346 cells, 12,486 flops, +188.6 ps |
 | Register file, slow corner after synthesis | `make synth-unit-csr` | 33,813 cells, +714.0 ps |
-| Tag unit (64 tenants, two ports), slow corner after synthesis | `make synth-unit-vtime` | 205,847 cells, 22,868 flops, +664.2 ps |
+| Tag unit (64 tenants, two ports), slow corner after synthesis | `make synth-unit-vtime` | 205,847 cells, 22,868 flops, +664.2 ps (the unit now has three ports and has not been synthesized since) |
 | Shaper unit (64 tenants, two ports), slow corner after synthesis | `make synth-unit-shaper` | 120,545 cells, 25,904 flops, 32 RAM macros, +778.1 ps |
 | Planted faults | `make mutants` | 40 rows; the target fails unless every row is killed by its test, proved equivalent by eqy (m021) or waived (m017, m060) |
 
