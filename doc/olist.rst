@@ -864,8 +864,12 @@ does not cover.
 Before the decision options and the testbench's hold-back of ids whose
 removal is in flight were added, the same RTL pipeline gave 0.085 for the
 mixed stream with 188 second passes and 93,771 hazard waits. With both, the
-mixed stream takes 3,963 second passes and runs at 0.056. Which of the two
-changes adds the second passes has not been found. The stream with both
+mixed stream takes 3,963 second passes and runs at 0.056. The rise comes
+from the hold-back, which turns seven of the stream's first 20 requests into
+DEQs and plain PUSHes and leaves five flows out of the list instead of three,
+so the sublist layout differs for the rest of the run. With the hold-back
+switched off on a testbench copy the engine gives 0.085 with 188 second
+passes again. The stream with both
 options on every refill (one-parent-options) runs at 0.061 with 2,983 second
 passes, most of them the second issue of the EXTRACT option. In the mixed
 stream half of the decisions are PUSH_DEQs whose pushed entry lands in

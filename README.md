@@ -78,7 +78,7 @@ slot for the block.
 | Block grants per slot, 4,096 flows over 64 tenants, list engines replaced by the engine model | `make rate-top-model` | 0.0229, target 1.0 missed |
 | Decisions per slot, 64 backlogged tenants in class 0, or over classes 0 to 3, engine model | `make test-top-one-per-slot` | 0.0227 and 0.0226, about 9,800 of 10,031 slots without a decision and none explained by the counters, target 1.0 missed |
 | Block grants in a window of coalesced events, 64 flows | `make rate-evt-coalesced` | 122 grants, evt_ready never low |
-| List-engine operations per cycle, one parent, mixed weights | `make rate-olist` | 0.056 (0.085 before the decision options), target 0.5 missed |
+| List-engine operations per cycle, one parent, mixed weights | `make rate-olist` | 0.056 (0.085 with the testbench's hold-back of ids in flight switched off), target 0.5 missed |
 | List-engine operations per cycle, one parent, clamp-heavy | `make rate-olist` | 0.091, target 0.5 missed |
 | List-engine operations per cycle, 64 parents | `make rate-olist` | 0.791, target 1.0 missed |
 | List-engine and pool proofs at small sizes | `make formal` | Pool conservation unbounded passes; the bounded list proofs (32 and 35 steps) reached their 1,800-second limit on the present engine under load and count as failed (outside CI) |
