@@ -410,7 +410,10 @@ runs in make test and is reported there without failing the run.
        formal-olist-dec and formal-olist reach their 1,800-second limit and
        count as failed. formal-olist-dec had found no counterexample through
        step 31 of 35, and formal-olist none through step 29 of 32, while the
-       machine's load average stood between 15 and 24 on eight cores. The
+       machine's load average stood between 15 and 24 on eight cores. Those
+       runs were made on the engine before the forwarded target row, the
+       one-hot bank select of the rows and the new minimum-tree group sizes,
+       and make formal has not been run since they were added. The
        bounded proofs last passed on the engine with PUSH_DEQ in one pass,
        and formal-olist also on the engine with the eight-way minimum trees.
        Its SVA run on a random stream (formal-sim) is in make test. The bounded depths check most same-parent request pairs only
