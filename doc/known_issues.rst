@@ -21,20 +21,23 @@ runs in make test and is reported there without failing the run.
        release jobs run beside it in an event lane of their own
        (nmt_sched_events.sv), dispatched in the same logical order, with jobs
        on one tenant never overlapping, and refills run in nmt_sched_refill.sv.
-       make rate-top measures 0.0260, 0.0257 and 0.0257 grants per slot in
+       make rate-top measures 0.0258, 0.0268 and 0.0254 grants per slot in
        the uniform, one-tenant and weight-dominant variants with a class-0
-       tenant re-keyed by a command every 1,000 cycles. With the engine
+       tenant re-keyed by a command every 1,000 cycles (0.0260, 0.0257 and
+       0.0257 before the class pending set was used). With the engine
        before its row encode and edit shared one stage it measured 0.0215,
        0.0216 and 0.0216, and 0.0226 in the uniform variant with a NOP in
        place of the command (0.0219, 0.0218 and 0.0219 with NOPs before the
-       event lane). make rate-top-paced measures 0.0208 (0.0202 before),
+       event lane). make rate-top-paced measures 0.0239 (0.0208 before the
+       class pending set was used),
        against one grant per slot. make rate-top-model, the uniform variant
        with the engine model (answers after 16 cycles) in place of the list
-       engines, measures 0.0229, so the rate is set by the scheduler's wait
-       for each answer and not by the engines' issue rate. The decision pipeline of architecture section 4.4
-       is not otherwise built: decisions do not overlap, and the class pending
-       set is not carried by the class PUSH_DEQ (refilled tenants are listed
-       by plain PUSHes ahead of the decision). The sequencer's cycle profile
+       engines, measures 0.0226 (0.0229 before), so the rate is set by the
+       scheduler's wait for each answer and not by the engines' issue rate.
+       The decision pipeline of architecture section 4.4 is not otherwise
+       built: decisions do not overlap, and the class PUSH_DEQ carries a
+       pending tenant only when it is the one pending tenant of its class.
+       The sequencer's cycle profile
        (+sched_profile on make rate-top-uniform) gives 88.1 cycles a grant:
        waiting for the event lane 20.2, for the tenant list's answer 19.5,
        for a refill outcome's class tag 12.0, for another tenant-list

@@ -73,10 +73,10 @@ slot for the block.
 
 | Figure | Target | Result |
 |---|---|---|
-| Block grants per slot, 4,096 flows over 64 tenants, a class-0 tenant re-keyed every 1,000 cycles | `make rate-top` | 0.0260 uniform, 0.0257 one tenant, 0.0257 dominant, target 1.0 missed |
-| Block grants per slot, a quarter of the flows paced | `make rate-top-paced` | 0.0208, target 1.0 missed |
-| Block grants per slot, 4,096 flows over 64 tenants, list engines replaced by the engine model | `make rate-top-model` | 0.0229, target 1.0 missed |
-| Decisions per slot, 64 backlogged tenants in class 0, or over classes 0 to 3, engine model | `make test-top-one-per-slot` | 0.0227 and 0.0226, about 9,800 of 10,031 slots without a decision and none explained by the counters, target 1.0 missed |
+| Block grants per slot, 4,096 flows over 64 tenants, a class-0 tenant re-keyed every 1,000 cycles | `make rate-top` | 0.0258 uniform, 0.0268 one tenant, 0.0254 dominant, target 1.0 missed |
+| Block grants per slot, a quarter of the flows paced | `make rate-top-paced` | 0.0239, target 1.0 missed |
+| Block grants per slot, 4,096 flows over 64 tenants, list engines replaced by the engine model | `make rate-top-model` | 0.0226, target 1.0 missed |
+| Decisions per slot, 64 backlogged tenants in class 0, or over classes 0 to 3, engine model | `make test-top-one-per-slot` | 0.0223 and 0.0225, about 9,800 of 10,031 slots without a decision, about 5,300 of them explained by the counters, target 1.0 missed |
 | Block grants in a window of coalesced events, 64 flows | `make rate-evt-coalesced` | 122 grants, evt_ready never low |
 | List-engine operations per cycle, one parent, mixed weights | `make rate-olist` | 0.056 (0.085 with the testbench's hold-back of ids in flight switched off), target 0.5 missed |
 | List-engine operations per cycle, one parent, clamp-heavy | `make rate-olist` | 0.091, target 0.5 missed |
