@@ -38,7 +38,8 @@ runs in make test and is reported there without failing the run.
        built: decisions do not overlap, and the class PUSH_DEQ carries a
        pending tenant only when it is the one pending tenant of its class.
        The sequencer's cycle profile
-       (+sched_profile on make rate-top-uniform) gives 88.1 cycles a grant:
+       (+sched_profile on make rate-top-uniform), measured before the pending
+       set was used, gave 88.1 cycles a grant:
        waiting for the event lane 20.2, for the tenant list's answer 19.5,
        for a refill outcome's class tag 12.0, for another tenant-list
        request 8.7 and for the class charge 5.5. The lane is busy 29.2 of
