@@ -400,7 +400,11 @@ runs in make test and is reported there without failing the run.
        assumption. The drawing script must leave elaboration-time functions
        out before these units are drawn. Rows that moved with the changes to
        the scheduler, the engine and the tag and shaper units follow their
-       lines (m049 to line 522).
+       lines (m049 to line 522). m055 (a remove or move that does not take
+       the flow out of its tenant) survived test-top-stress-cmd once the
+       class pending set was drained ahead of every command, and is now
+       checked by test-top-move, which catches it (8 failed checks on a
+       mutated copy).
    * - Gate-level test
      - Not written. The routed netlist of make pnr has not been simulated
        from unknown state in Icarus.
