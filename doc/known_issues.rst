@@ -401,8 +401,9 @@ runs in make test and is reported there without failing the run.
        out before these units are drawn. Rows that moved with the changes to
        the scheduler, the engine and the tag and shaper units follow their
        lines (m049 to line 522). m055 (a remove or move that does not take
-       the flow out of its tenant) survived test-top-stress-cmd once the
-       class pending set was drained ahead of every command, and is now
+       the flow out of its tenant) survived test-top-stress-cmd on the
+       scheduler with the class pending set, for a cause not looked into,
+       and is now
        checked by test-top-move, which catches it (8 failed checks on a
        mutated copy).
    * - Gate-level test
