@@ -63,12 +63,118 @@ def holds_logic(text):
     return bool(names)
 
 
+# ----------------------------------------------------------------------------
+# Elaboration-time lines
+# ----------------------------------------------------------------------------
+# A fault in a function that only sizes parameters or generate blocks, or in
+# a generate condition, changes only the shape of a structure, so no test can
+# tell it apart. A function is left out when every call of it sits in a
+# parameter declaration, a generate condition or another such function. A
+# package function is looked up in every RTL file, a module's own in its file.
+FUNCTION_HEAD = re.compile(r"^function\b[^(;]*?(\w+)\s*[(;]")
+GENERATE_CONDITION = re.compile(
+    r"^((end\s+)?(else\s+)?(if|case)\b.*\bbegin\s*:\s*g_\w+$|for\s*\(\s*genvar\b)")
+
+
+def rtl_files():
+    found = []
+    for folder, subfolders, names in os.walk(os.path.join(ROOT, "rtl")):
+        subfolders.sort()
+        found += [os.path.join(folder, name) for name in sorted(names)
+                  if name.endswith((".sv", ".svh"))]
+    return found
+
+
+def read_code(path):
+    with open(path) as handle:
+        return [code_part(text) for text in handle]
+
+
+def function_bodies(codes):
+    """Name and line range (first, last, from 1) of every function."""
+    bodies = []
+    start = name = None
+    for index, code in enumerate(codes):
+        head = FUNCTION_HEAD.match(code)
+        if head and start is None:
+            start, name = index, head.group(1)
+        elif start is not None and re.match(r"endfunction\b", code):
+            bodies.append((name, start + 1, index + 1))
+            start = None
+    return bodies
+
+
+def parameter_lines(codes):
+    """Numbers of the lines of parameter and localparam declarations."""
+    numbers = set()
+    inside = False
+    for index, code in enumerate(codes):
+        if re.match(r"(localparam|parameter)\b", code):
+            inside = True
+        if inside:
+            numbers.add(index + 1)
+            if code.endswith((";", ",", ")")) or code.endswith(") ("):
+                inside = False
+    return numbers
+
+
+def elaboration_lines(path):
+    """Lines of path that are evaluated only at elaboration."""
+    own = os.path.join(ROOT, path)
+    codes = read_code(own)
+    generate = {index + 1 for index, code in enumerate(codes) if GENERATE_CONDITION.match(code)}
+    bodies = function_bodies(codes)
+    if not bodies:
+        return generate
+    is_package = any(re.match(r"package\b", code) for code in codes)
+    sources = rtl_files() if is_package else [own]
+
+    # Every call site as (in a static line, function of this file holding it)
+    calls = {name: [] for name, _, _ in bodies}
+    for source in sources:
+        source_codes = codes if source == own else read_code(source)
+        holders = function_bodies(source_codes)
+        static = parameter_lines(source_codes) | {
+            index + 1 for index, code in enumerate(source_codes)
+            if GENERATE_CONDITION.match(code)}
+        for index, code in enumerate(source_codes):
+            number = index + 1
+            holder = next((item for item in holders if item[1] <= number <= item[2]), None)
+            for name in calls:
+                if holder and holder[0] == name and source == own:
+                    continue
+                if re.search(r"(?<![\w$.])%s\s*\(" % re.escape(name), code):
+                    calls[name].append((number in static,
+                                        holder[0] if holder and source == own else None))
+
+    # Widen the set until no function joins it
+    elaborated = set()
+    changed = True
+    while changed:
+        changed = False
+        for name in calls:
+            if name in elaborated:
+                continue
+            if all(static or (holder in elaborated) for static, holder in calls[name]):
+                elaborated.add(name)
+                changed = True
+
+    lines = set(generate)
+    for name, first, last in bodies:
+        if name in elaborated:
+            lines.update(range(first, last + 1))
+    return lines
+
+
 def logic_lines(path):
     lines = []
     skip_depth = 0
+    elaboration = elaboration_lines(path)
     with open(os.path.join(ROOT, path)) as handle:
         for number, text in enumerate(handle, start=1):
             stripped = text.strip()
+            if number in elaboration:
+                continue
             if skip_depth:
                 if stripped.startswith(("`ifdef", "`ifndef")):
                     skip_depth += 1
@@ -316,9 +422,21 @@ def draw(args):
             input="\n".join(candidates) + "\n", capture_output=True, text=True, check=True,
         ).stdout.split()
 
+    # With --per-file the count applies to each file, taken in shuffled order
+    if args.per_file:
+        drawn = {}
+        chosen = []
+        for entry in order:
+            path = entry.rsplit(":", 1)[0]
+            if drawn.get(path, 0) < args.count:
+                drawn[path] = drawn.get(path, 0) + 1
+                chosen.append(entry)
+    else:
+        chosen = order[:args.count]
+
     next_id = 1 + max([int(row["id"][1:]) for row in rows] + retired_ids() or [0])
     added = []
-    for entry in order[:args.count]:
+    for entry in chosen:
         path, number = entry.rsplit(":", 1)
         text = logic_lines(path)
         old = dict(text)[int(number)]
@@ -333,8 +451,8 @@ def draw(args):
         if fresh:
             handle.write(TABLE_HEAD)
             handle.write("\t".join(COLUMNS) + "\n")
-        handle.write("# draw --seed %s --count %d %s\n" % (args.seed, args.count,
-                                                          " ".join(args.units)))
+        handle.write("# draw --seed %s --count %d%s %s\n" % (
+            args.seed, args.count, " --per-file" if args.per_file else "", " ".join(args.units)))
         for row in added:
             handle.write("\t".join(row) + "\n")
             print("added " + " | ".join(row))
@@ -618,6 +736,8 @@ def main():
     draw_parser = commands.add_parser("draw", help="append drawn mutants to the table")
     draw_parser.add_argument("--seed", required=True, help="seed string for shuf")
     draw_parser.add_argument("--count", type=int, required=True)
+    draw_parser.add_argument("--per-file", action="store_true",
+                             help="draw the count from each file rather than from all")
     draw_parser.add_argument("units", nargs="+", metavar="FILE=TEST",
                              help="unit file and the test target that must catch its mutants")
     draw_parser.set_defaults(handler=draw)
