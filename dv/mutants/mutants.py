@@ -12,6 +12,7 @@ import signal
 import subprocess
 import sys
 import tempfile
+import time
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 TABLE = os.path.join("dv", "mutants", "mutants.tsv")
@@ -647,6 +648,12 @@ def run_schema_row(folder, build, row, timeout):
     return verdict(run_test(folder, row["test"], log, timeout, extra), log)
 
 
+def timed(function, *args):
+    start = time.monotonic()
+    outcome = function(*args)
+    return outcome, time.monotonic() - start
+
+
 def run(args):
     rows = read_table()
     waivers = read_waivers()
@@ -689,14 +696,17 @@ def run(args):
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         schema_built = pool.submit(schema_passes)
         for row in own:
-            outcomes[row["id"]] = pool.submit(run_mutant, build, row, args.timeout)
+            outcomes[row["id"]] = pool.submit(timed, run_mutant, build, row, args.timeout)
         use_schema = schema_built.result()
         for row in shared:
             if use_schema:
-                outcomes[row["id"]] = pool.submit(run_schema_row, schema, build, row, args.timeout)
+                outcomes[row["id"]] = pool.submit(timed, run_schema_row, schema, build, row,
+                                                  args.timeout)
             else:
-                outcomes[row["id"]] = pool.submit(run_mutant, build, row, args.timeout)
-        verdicts = [outcomes[row["id"]].result() for row in rows]
+                outcomes[row["id"]] = pool.submit(timed, run_mutant, build, row, args.timeout)
+        finished = [outcomes[row["id"]].result() for row in rows]
+    verdicts = [verdict for verdict, _ in finished]
+    seconds = [elapsed for _, elapsed in finished]
 
     # A survivor listed for eqy counts only when its proof succeeds.
     equivalent = read_equivalent()
@@ -707,7 +717,7 @@ def run(args):
 
     failures = 0
     with open(os.path.join(build, "results.tsv"), "w") as results:
-        for row, verdict in zip(rows, verdicts):
+        for row, verdict, elapsed in zip(rows, verdicts, seconds):
             note = ""
             if verdict in ("survived", "timeout"):
                 if row["id"] in waivers:
@@ -718,10 +728,10 @@ def run(args):
                 note = "proved by eqy: " + equivalent[row["id"]][3]
             elif verdict in ("gone", "no build"):
                 note = "remove this row from the table"
-            line = "%-5s %-9s %-12s %s:%s  %s" % (row["id"], verdict, row["test"], row["file"],
-                                                  row["line"], note)
+            line = "%-5s %-9s %5.0f s  %-12s %s:%s  %s" % (row["id"], verdict, elapsed, row["test"],
+                                                           row["file"], row["line"], note)
             print(line.rstrip())
-            results.write("\t".join([row["id"], verdict, note]) + "\n")
+            results.write("\t".join([row["id"], verdict, "%.0f" % elapsed, note]) + "\n")
 
     counts = {verdict: verdicts.count(verdict) for verdict in sorted(set(verdicts))}
     print("mutants: %d, %s" % (len(rows), ", ".join("%s %d" % item for item in counts.items())))
