@@ -1,5 +1,5 @@
 # ============================================================================
-# test.mk : mutant runs, kept out of make test
+# test.mk : mutant runs and the engine tests they need
 # ============================================================================
 MUTANT_JOBS ?= $(shell nproc)
 
@@ -7,3 +7,42 @@ MUTANT_JOBS ?= $(shell nproc)
 mutants:
 	python3 dv/mutants/mutants.py run --build $(BUILD)/mutants --jobs $(MUTANT_JOBS)
 
+# ----------------------------------------------------------------------------
+# List engine on parents of one sublist
+# ----------------------------------------------------------------------------
+# Parents that never fill a sublist need one row per operation, so the engine
+# must never wait for a bank. The second build keeps the descriptor rows in
+# flops, as the tenant list does at the top.
+ONE_SUBLIST_BUILD  := $(BUILD)/olist_one_sublist
+ONE_SUBLIST_FILES  := rtl/chk/nmt_ram_chk.sv rtl/chk/nmt_fifo_chk.sv rtl/chk/nmt_pool_chk.sv \
+                      rtl/chk/nmt_olist_chk.sv dv/mutants/nmt_olist_one_sublist_tb.sv
+ONE_SUBLIST_PARAMS_ram   := -GFLOPS=0
+ONE_SUBLIST_PARAMS_flops := -GFLOPS=1
+
+TESTS += test-olist-one-sublist test-olist-one-sublist-flops
+.PHONY: test-olist-one-sublist test-olist-one-sublist-flops
+
+$(ONE_SUBLIST_BUILD)/%/Vnmt_olist_one_sublist_tb: rtl/olist/olist.f $(ONE_SUBLIST_FILES) \
+    $(shell grep -v '^+' rtl/olist/olist.f 2>/dev/null) rtl/olist/nmt_olist_types.svh
+	@mkdir -p $(@D)
+	$(VERILATOR) --binary --timing --assert --build-jobs 2 -Wno-fatal -Wno-lint -Wno-style \
+	  -CFLAGS -O1 --top-module nmt_olist_one_sublist_tb $(ONE_SUBLIST_PARAMS_$*) --Mdir $(@D) \
+	  -f rtl/olist/olist.f $(ONE_SUBLIST_FILES) >$(@D)/build.log 2>&1 \
+	  || { tail -n 40 $(@D)/build.log; exit 1; }
+
+define one_sublist_run
+	@for seed in 1 2; do \
+	  $(ONE_SUBLIST_BUILD)/$(1)/Vnmt_olist_one_sublist_tb +verilator+seed+$$seed \
+	    >$(ONE_SUBLIST_BUILD)/$(1)/seed_$$seed.log 2>&1 \
+	    || { tail -n 20 $(ONE_SUBLIST_BUILD)/$(1)/seed_$$seed.log; exit 1; }; \
+	  grep -q '^PASS' $(ONE_SUBLIST_BUILD)/$(1)/seed_$$seed.log \
+	    || { echo "seed $$seed: no PASS line"; exit 1; }; \
+	  echo "olist one sublist $(1) seed $$seed: $$(grep '^PASS' $(ONE_SUBLIST_BUILD)/$(1)/seed_$$seed.log)"; \
+	done
+endef
+
+test-olist-one-sublist: $(ONE_SUBLIST_BUILD)/ram/Vnmt_olist_one_sublist_tb
+	$(call one_sublist_run,ram)
+
+test-olist-one-sublist-flops: $(ONE_SUBLIST_BUILD)/flops/Vnmt_olist_one_sublist_tb
+	$(call one_sublist_run,flops)
