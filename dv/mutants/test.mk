@@ -46,3 +46,31 @@ test-olist-one-sublist: $(ONE_SUBLIST_BUILD)/ram/Vnmt_olist_one_sublist_tb
 
 test-olist-one-sublist-flops: $(ONE_SUBLIST_BUILD)/flops/Vnmt_olist_one_sublist_tb
 	$(call one_sublist_run,flops)
+
+# ----------------------------------------------------------------------------
+# Release list time over cycle jumps with a slewed increment
+# ----------------------------------------------------------------------------
+# The client's cycles arrive in jumps and ran at an increment that differs
+# from the one in force, as when the client lags a slew. The list must stop
+# on a kept cycle only with that cycle's own time.
+FRONT_SLEW_BUILD := $(BUILD)/release_front_slew
+FRONT_SLEW_FILES := rtl/nmt_pkg.sv rtl/release/nmt_release_pkg.sv rtl/release/nmt_release_front.sv \
+                    dv/mutants/nmt_release_front_tb.sv
+
+TESTS += test-release-front-slew
+.PHONY: test-release-front-slew
+
+$(FRONT_SLEW_BUILD)/Vnmt_release_front_tb: $(FRONT_SLEW_FILES)
+	@mkdir -p $(@D)
+	$(VERILATOR) --binary --timing --assert --build-jobs 2 -Wno-fatal -Wno-lint -Wno-style \
+	  -CFLAGS -O1 --top-module nmt_release_front_tb --Mdir $(@D) \
+	  $(FRONT_SLEW_FILES) >$(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
+
+test-release-front-slew: $(FRONT_SLEW_BUILD)/Vnmt_release_front_tb
+	@for seed in 1 2; do \
+	  $< +verilator+seed+$$seed >$(FRONT_SLEW_BUILD)/seed_$$seed.log 2>&1 \
+	    || { tail -n 20 $(FRONT_SLEW_BUILD)/seed_$$seed.log; exit 1; }; \
+	  grep -q '^PASS' $(FRONT_SLEW_BUILD)/seed_$$seed.log \
+	    || { echo "seed $$seed: no PASS line"; exit 1; }; \
+	  echo "release front slew seed $$seed: $$(grep '^PASS' $(FRONT_SLEW_BUILD)/seed_$$seed.log)"; \
+	done
