@@ -74,3 +74,30 @@ test-release-front-slew: $(FRONT_SLEW_BUILD)/Vnmt_release_front_tb
 	    || { echo "seed $$seed: no PASS line"; exit 1; }; \
 	  echo "release front slew seed $$seed: $$(grep '^PASS' $(FRONT_SLEW_BUILD)/seed_$$seed.log)"; \
 	done
+
+# ----------------------------------------------------------------------------
+# Flush walk against flow table and list models
+# ----------------------------------------------------------------------------
+# Every flow of the flushed tenant is visited once, the listed and parked
+# ones are extracted, and the tenant's flow list is left empty.
+FLUSH_WALK_BUILD := $(BUILD)/sched_flush_walk
+FLUSH_WALK_FILES := rtl/nmt_pkg.sv rtl/flowtab/nmt_flowtab_pkg.sv rtl/sched/nmt_sched_cmd_flush.sv \
+                    dv/mutants/nmt_sched_flush_tb.sv
+
+TESTS += test-sched-flush-walk
+.PHONY: test-sched-flush-walk
+
+$(FLUSH_WALK_BUILD)/Vnmt_sched_flush_tb: $(FLUSH_WALK_FILES)
+	@mkdir -p $(@D)
+	$(VERILATOR) --binary --timing --assert --build-jobs 2 -Wno-fatal -Wno-lint -Wno-style \
+	  -CFLAGS -O1 --top-module nmt_sched_flush_tb --Mdir $(@D) \
+	  $(FLUSH_WALK_FILES) >$(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
+
+test-sched-flush-walk: $(FLUSH_WALK_BUILD)/Vnmt_sched_flush_tb
+	@for seed in 1 2; do \
+	  $< +verilator+seed+$$seed >$(FLUSH_WALK_BUILD)/seed_$$seed.log 2>&1 \
+	    || { tail -n 20 $(FLUSH_WALK_BUILD)/seed_$$seed.log; exit 1; }; \
+	  grep -q '^PASS' $(FLUSH_WALK_BUILD)/seed_$$seed.log \
+	    || { echo "seed $$seed: no PASS line"; exit 1; }; \
+	  echo "flush walk seed $$seed: $$(grep '^PASS' $(FLUSH_WALK_BUILD)/seed_$$seed.log)"; \
+	done
