@@ -374,7 +374,7 @@ runs in make test and is reported there without failing the run.
        wide rows give generated functions that take several times longer to
        compile at -O2.
    * - Mutant table
-     - The table holds 40 rows. Rows m002, m006, m007, m008, m011, m022,
+     - The table holds 58 rows. Rows m002, m006, m007, m008, m011, m022,
        m023, m024, m026, m031, m036, m037, m038, m042 and m050 left it
        because their lines are gone, and their ids are retired. m042 survived
        because the register on its line duplicated the divider's held
@@ -383,29 +383,56 @@ runs in make test and is reported there without failing the run.
        and m022 to m031 went when the tag and shaper units were rewritten
        with several request ports, so m056 to m060 were drawn over the
        rewritten units. m017 and m060 are waived as equivalent, with their
-       reasons in dv/mutants/waivers.tsv (neither has an eqy proof), and m021 is proved equivalent by eqy in every
-       make mutants run. The rows of nmt_ctl and nmt_sched are checked by
-       top-level tests. They share one copy of the design, each behind a
-       run-time number, so that one top testbench build serves them, and
-       that build runs beside the rows with copies of their own. m052 to
-       m055 cover the event lane and the command unit. No rows were drawn
-       for the engine modules that have none, for nmt_sched_cmd_flush.sv
-       (the draw over it and nmt_sched_cmd.sv took two lines of the latter)
-       or for nmt_sched_pending.sv, now in the top. A draw over them was made
-       and not committed or run, because two of its three engine rows fell
-       in the minimum tree's group-size function, which is evaluated at
-       elaboration. A fault there changes only the tree's shape, which gives
-       the same minimum for every set of keys within half range, so no test
-       can catch it, and eqy cannot prove it equivalent without that
-       assumption. The drawing script must leave elaboration-time functions
-       out before these units are drawn. Rows that moved with the changes to
-       the scheduler, the engine and the tag and shaper units follow their
-       lines (m049 to line 522). m055 (a remove or move that does not take
-       the flow out of its tenant) survived test-top-stress-cmd on the
-       scheduler with the class pending set, for a cause not looked into,
-       and is now
-       checked by test-top-move, which catches it (8 failed checks on a
-       mutated copy).
+       reasons in dv/mutants/waivers.tsv (neither has an eqy proof), and m021
+       is proved equivalent by eqy in every make mutants run. The rows of
+       nmt_ctl and nmt_sched are checked by top-level tests. They share one
+       copy of the design, each behind a run-time number, so that one top
+       testbench build serves them, and that build runs beside the rows with
+       copies of their own. m052 to m055 cover the event lane and the command
+       unit. Rows that moved with the changes to the scheduler, the engine
+       and the tag and shaper units follow their lines (m049 to line 522).
+       m055 (a remove or move that does not take the flow out of its tenant)
+       survived test-top-stress-cmd on the scheduler with the class pending
+       set, for a cause not looked into, and is now checked by
+       test-top-move, which catches it (8 failed checks on a mutated copy).
+       The drawing script leaves out lines that are evaluated only at
+       elaboration, because a fault there changes only a structure's shape.
+       These are generate conditions and the body of every function whose
+       calls all sit in parameter declarations, generate conditions or other
+       such functions. A package function is looked up in every RTL file,
+       and a module's own function in its file. Today the group-size
+       functions of the minimum tree are the only such bodies. m061 to m078
+       were then drawn once, one per file (seed units-without-rows), over
+       the engine modules that had no row, nmt_sched_cmd_flush.sv and the
+       release modules without rows. No operator applies to a line of
+       nmt_release.sv, and nmt_olist_flat.sv and nmt_release_flat.sv are
+       synthesis tops that no testbench builds, so none of the three was
+       drawn over. Eleven of the 18 rows are in control logic. Every one of
+       them was killed on a mutated copy by make mutants' script (mutants.py
+       run with the row's id). m061, m064, m066 to m070 and m072 to m077 were
+       killed by their drawn tests, formal-sim and test-release-random, in
+       49 to 66 seconds each. m062 (a left-neighbour row read for every
+       operation, which adds only bank waits) and m078 (the write enable of
+       flop descriptor rows, used only by the tenant list) survived
+       formal-sim and are killed in about 80 seconds by
+       test-olist-one-sublist and test-olist-one-sublist-flops, which check
+       results and that no operation on a parent of one sublist waits for a
+       bank. m065 (a stride of the release list time that lands on a kept
+       cycle) survived test-release-random, -wrap, -reset, -group, -tenant
+       and -full-random, whose client follows the time base one cycle at a
+       time, and is killed in 18 seconds by
+       test-release-front-slew, where the cycles jump and the increment in
+       force differs from the one they ran at. m063 (no clear of the
+       tenant's flow links at the end of a flush) survived the runs of
+       test-top-stress-cmd, test-top-move and test-top-cmdq on the
+       engine-model top and is killed in 17 seconds by
+       test-sched-flush-walk, a unit test of the walk against flow table and
+       list models. m071 (the descriptor slot shift for a pushed entry that
+       spills into a new sublist) survived formal-sim, test-olist_smoke-small
+       and test-olist-small-one and is killed by
+       test-olist-narrow-side-push in 527 seconds, nearly all of it the
+       narrow build of the engine testbench. The run times were measured
+       with about 20 jobs running on eight cores.
    * - Gate-level test
      - Not written. The routed netlist of make pnr has not been simulated
        from unknown state in Icarus.
