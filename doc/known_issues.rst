@@ -408,13 +408,13 @@ runs in make test and is reported there without failing the run.
        nmt_release.sv, and nmt_olist_flat.sv and nmt_release_flat.sv are
        synthesis tops that no testbench builds, so none of the three was
        drawn over. Eleven of the 18 rows are in control logic. Every one of
-       them was killed on a mutated copy by make mutants' script (mutants.py
-       run with the row's id). m061, m064, m066 to m070 and m072 to m077 were
-       killed by their drawn tests, formal-sim and test-release-random, in
-       49 to 66 seconds each. m062 (a left-neighbour row read for every
+       them was killed on a mutated copy by make mutants' script, run on the
+       18 rows alone with three jobs, and the times below are from that run.
+       m061, m064, m066 to m070 and m072 to m077 were killed by their drawn
+       tests, formal-sim and test-release-random, in 46 to 62 seconds each. m062 (a left-neighbour row read for every
        operation, which adds only bank waits) and m078 (the write enable of
        flop descriptor rows, used only by the tenant list) survived
-       formal-sim and are killed in about 80 seconds by
+       formal-sim and are killed in 69 and 75 seconds by
        test-olist-one-sublist and test-olist-one-sublist-flops, which check
        results and that no operation on a parent of one sublist waits for a
        bank. m065 (a stride of the release list time that lands on a kept
@@ -430,7 +430,7 @@ runs in make test and is reported there without failing the run.
        list models. m071 (the descriptor slot shift for a pushed entry that
        spills into a new sublist) survived formal-sim, test-olist_smoke-small
        and test-olist-small-one and is killed by
-       test-olist-narrow-side-push in 527 seconds, nearly all of it the
+       test-olist-narrow-side-push in 553 seconds, nearly all of it the
        narrow build of the engine testbench. The run times were measured
        with about 20 jobs running on eight cores.
    * - Gate-level test
