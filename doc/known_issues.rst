@@ -411,8 +411,9 @@ runs in make test and is reported there without failing the run.
        them was killed on a mutated copy by make mutants' script, run on the
        18 rows alone with three jobs, and the times below are from that run.
        m061, m064, m066 to m070 and m072 to m077 were killed by their drawn
-       tests, formal-sim and test-release-random, in 46 to 62 seconds each. m062 (a left-neighbour row read for every
-       operation, which adds only bank waits) and m078 (the write enable of
+       tests, formal-sim and test-release-random, in 46 to 62 seconds each.
+       m062 (a left-neighbour row read for every operation, which adds only
+       bank waits) and m078 (the write enable of
        flop descriptor rows, used only by the tenant list) survived
        formal-sim and are killed in 69 and 75 seconds by
        test-olist-one-sublist and test-olist-one-sublist-flops, which check
@@ -420,8 +421,8 @@ runs in make test and is reported there without failing the run.
        bank. m065 (a stride of the release list time that lands on a kept
        cycle) survived test-release-random, -wrap, -reset, -group, -tenant
        and -full-random, whose client follows the time base one cycle at a
-       time, and is killed in 18 seconds by
-       test-release-front-slew, where the cycles jump and the increment in
+       time, and is killed in 18 seconds by test-release-front-slew, where
+       the cycles jump and the increment in
        force differs from the one they ran at. m063 (no clear of the
        tenant's flow links at the end of a flush) survived the runs of
        test-top-stress-cmd, test-top-move and test-top-cmdq on the
