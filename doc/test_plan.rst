@@ -723,6 +723,12 @@ never on the figure, and a missed figure stands in the known issues. The
 variants are listed in the following table, each also runnable as
 ``rate-top-<variant>``.
 
+The command doorbells follow a fixed grid of 1,000 cycles from the enable,
+so that the time a command takes to complete does not stretch the interval.
+A RATE line gives the number of commands whose effect cycle falls in the
+window (20 for the 20,000-cycle window) and the number of doorbells written
+late because the previous result came after the next grid point.
+
 =========== ====================================================================
 Variant     Traffic
 =========== ====================================================================

@@ -42,6 +42,8 @@ class nmt_test_sc_rate extends nmt_scenario_base;
   bit            commands_running;
   bit            command_busy;
   int unsigned   commands_sent;
+  int unsigned   window_commands;
+  int unsigned   late_commands;
   longint        window_start;
   longint        window_end;
   int unsigned   ready_low;
@@ -132,16 +134,25 @@ class nmt_test_sc_rate extends nmt_scenario_base;
   // --------------------------------------------------------------------------
   // The commands are not needed by the model, being NOPs, but they take
   // their place in the command path as in the rate scenario
+  // Doorbells follow a fixed grid of COMMAND_INTERVAL cycles, so that the
+  // time a result takes does not stretch the interval. A command whose
+  // result comes after its grid point has passed leaves the grid late, and
+  // such late doorbells are counted.
   task automatic command_stream();
+    longint next_at;
+    next_at = env.cycle_now() + longint'(COMMAND_INTERVAL);
     while (commands_running) begin
-      env.cycles(COMMAND_INTERVAL);
+      env.until_cycle(next_at);
       if (!commands_running) break;
+      if (env.cycle_now() > next_at) late_commands++;
       command_busy = 1'b1;
       if (command_kind == RATE_COMMAND_REKEY && rekey_tenants.size() != 0) rekey();
       else nop();
       collect(0);
       command_busy = 1'b0;
       commands_sent++;
+      if (last_effect >= window_start && last_effect < window_end) window_commands++;
+      next_at += longint'(COMMAND_INTERVAL);
     end
   endtask
 
@@ -202,6 +213,8 @@ class nmt_test_sc_rate extends nmt_scenario_base;
     commands_running = 1'b1;
     command_busy     = 1'b0;
     commands_sent    = 0;
+    window_commands  = 0;
+    late_commands    = 0;
     fork
       command_stream();
       watch_ready();
@@ -249,6 +262,8 @@ class nmt_test_sc_rate extends nmt_scenario_base;
     command_name  = (command_kind == RATE_COMMAND_REKEY) ? "re-key" : "NOP";
     $display("RATE %s: grants per class %s, evt_ready low %0d cycles, %0d %s commands", label,
              classes, ready_low, commands_sent, command_name);
+    $display("RATE %s: %0d commands with their effect in the window (one per %0d cycles gives %0d), %0d doorbells late on the grid",
+             label, window_commands, COMMAND_INTERVAL, window / COMMAND_INTERVAL, late_commands);
     $display("RATE %s: counters from cycle %0d to %0d: %s", label, counters.start.first_cycle(),
              counters.stop.first_cycle(), counters.all_text());
     judge();
