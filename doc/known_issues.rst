@@ -177,6 +177,17 @@ runs in make test and is reported there without failing the run.
        grant-time check itself
        passes: 767 grants leave at most 38 cycles after their decision cycle
        (18 on average) against the bound of 46 cycles.
+   * - test-top-busy-events
+     - Fails, because the block issues no decision while a new event
+       becomes visible in every cycle. With one tenant, one flow and one
+       frame, and a repeated unflagged event for that flow offered in every
+       free cycle, the flow is never granted in 20,000 cycles. Every event is
+       accepted and coalesced, no error is set, and CNT_DECISION_WAITS rises
+       by one in every slot (9,989 on the model build), while the model holds
+       the flow as committed head of a listed tenant. With the repeated
+       events in 99% of free cycles the frame is granted. test-top-grant-time
+       reaches the same state once all flows but one have drained, because
+       the queue manager then names that flow in every cycle.
    * - test-top-tenant-cmd-slots
      - Fails, because decisions of class 0 stop around each tenant command.
        Each of the 61 commands in its window (reweights and re-rates of

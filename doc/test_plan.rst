@@ -545,6 +545,25 @@ test-top-tenant-cmd-slots   The same on another seed. CNT_COMMAND_SLOTS must
                             not move over the commands, and every slot from
                             16 slots before each effect cycle to N_REF after
                             it must hold a class-0 decision
+test-top-busy-events        One tenant with one flow and one frame, and the
+                            queue manager offering a repeated unflagged event
+                            for that flow in every free cycle. The frame must
+                            be granted and match the model. On failure the log
+                            lists the flows left with their model state and
+                            the status and counter registers. Plusargs set the
+                            number of classes, tenants, flows and frames and
+                            the share of free cycles with a repeated event
+test-top-move-rebase        A runner flow takes its tenant's virtual time far
+                            ahead. A flow in service and a paced flow waiting
+                            for its release are then moved from that tenant to
+                            one that serves two flows of 9,000-byte frames.
+                            Each must be granted after at most eight grants of
+                            those two flows, counted from its post-grant event
+                            or, for the waiting flow, from the resume of its
+                            new class (paused over the release). Rebasing at
+                            the post-grant event or the release (block
+                            specification, section 6.12) puts its start tag
+                            within one frame of the new tenant's virtual time
 =========================== ====================================================
 
 test-top-alarm-class-change checks the starvation alarm of a class that a
@@ -767,7 +786,9 @@ rate-top-model           The uniform variant of rate-top, printing the same
 ======================== =======================================================
 
 ``test-top-one-per-slot-reduced`` runs the same two variants on the engine
-RTL, outside make test. ``rate-evt-coalesced`` runs the uniform variant with 64 flows, so that
+RTL, outside make test. The test-top-busy-events and test-top-move-rebase
+cases also run on the model build as ``test-top-busy-events-model`` and
+``test-top-move-rebase-model``, outside make test. ``rate-evt-coalesced`` runs the uniform variant with 64 flows, so that
 every event after the first of each flow is coalesced, and fails when its
 window holds no grant.
 

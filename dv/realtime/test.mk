@@ -143,3 +143,32 @@ test-top-tenant-cmd-model: $(REALTIME_MODEL_TB)
 
 test-top-tenant-cmd-slots-model: $(REALTIME_MODEL_TB)
 	$(call top_run,model,tenant_cmd_slots,teasel,562)
+
+# ----------------------------------------------------------------------------
+# Events in every cycle on small traffic, and moves rebased late
+# ----------------------------------------------------------------------------
+# test-top-busy-events is the smallest stimulus found that stops the block
+# with a tenant still listed: BUSY_ARGS gives its size.
+REALTIME_CHECK_TESTS := test-top-busy-events test-top-move-rebase
+REALTIME_CHECK_MODEL := $(addsuffix -model,$(REALTIME_CHECK_TESTS))
+.PHONY: $(REALTIME_CHECK_TESTS) $(REALTIME_CHECK_MODEL)
+TESTS += $(REALTIME_CHECK_TESTS)
+
+BUSY_ARGS := +busy_classes=1 +busy_tenants=1 +busy_flows=1 +busy_frames=1
+
+test-top-busy-events: TOP_PLUSARGS += $(BUSY_ARGS)
+test-top-busy-events: $(REALTIME_TB)
+	$(call top_run,reduced,busy_events,mica,571)
+
+test-top-move-rebase: $(REALTIME_TB)
+	$(call top_run,reduced,move_rebase,nutmeg,581)
+
+# The same on the engine model, outside make test
+$(REALTIME_CHECK_MODEL): TOP_PLUSARGS += +engine_stall=0 $(REALTIME_MODEL_ARGS)
+test-top-busy-events-model: TOP_PLUSARGS += $(BUSY_ARGS)
+
+test-top-busy-events-model: $(REALTIME_MODEL_TB)
+	$(call top_run,model,busy_events,mica,571)
+
+test-top-move-rebase-model: $(REALTIME_MODEL_TB)
+	$(call top_run,model,move_rebase,nutmeg,581)

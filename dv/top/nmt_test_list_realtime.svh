@@ -5,6 +5,8 @@
 `include "nmt_test_rt_slots.svh"
 `include "nmt_test_rt_review.svh"
 `include "nmt_test_rt_grants.svh"
+`include "nmt_test_rt_busy.svh"
+`include "nmt_test_rt_rebase.svh"
 
 function automatic nmt_test_base nmt_test_create_realtime(string name, nmt_tb_env env);
   nmt_test_rt_one_slot           one_slot;
@@ -14,6 +16,8 @@ function automatic nmt_test_base nmt_test_create_realtime(string name, nmt_tb_en
   nmt_test_rt_grant_time         grant_time;
   nmt_test_rt_early_event        early_event;
   nmt_test_rt_tenant_cmd         tenant_cmd;
+  nmt_test_rt_busy_events        busy_events;
+  nmt_test_rt_move_rebase        move_rebase;
   case (name)
     "rate_one_slot_class": begin
       one_slot = new(env, name, RATE_ONE_SLOT_CLASS, "one-slot-class");
@@ -50,6 +54,14 @@ function automatic nmt_test_base nmt_test_create_realtime(string name, nmt_tb_en
     "tenant_cmd_slots": begin
       tenant_cmd = new(env, name, 1'b1);
       return tenant_cmd;
+    end
+    "busy_events": begin
+      busy_events = new(env);
+      return busy_events;
+    end
+    "move_rebase": begin
+      move_rebase = new(env);
+      return move_rebase;
     end
     default: return null;
   endcase
