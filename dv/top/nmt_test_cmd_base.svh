@@ -334,14 +334,8 @@ class nmt_cmd_test_base extends nmt_scenario_base;
   // --------------------------------------------------------------------------
   // Class 0 flood
   // --------------------------------------------------------------------------
-  // Four tenants of two flows each in class 0. A tenant is granted at most
-  // once every N_REF cycles, so four tenants cover only a few decision slots
-  // out of each N_REF when decisions issue at one per slot. The flood
-  // therefore also holds the grant channel ready in only FLOOD_READY_PERCENT
-  // of cycles, which keeps the grant FIFO full and spaces decisions far
-  // enough apart that a listed class 0 tenant is there for every decision.
-  localparam int unsigned FLOOD_READY_PERCENT = 1;
-
+  // Four tenants of two flows each in class 0, so that a listed class 0
+  // tenant is there for every decision while the others refill.
   int unsigned flood_flows[$];
 
   task automatic setup_flood(int unsigned first_tenant, int unsigned first_flow);
@@ -356,8 +350,6 @@ class nmt_cmd_test_base extends nmt_scenario_base;
   endtask
 
   function void flood(int unsigned frames_per_flow);
-    env.dma.pattern       = READY_RANDOM;
-    env.dma.ready_percent = FLOOD_READY_PERCENT;
     foreach (flood_flows[i]) frames(flood_flows[i], frames_per_flow, LEN_MIN, LEN_MAX);
   endfunction
 
