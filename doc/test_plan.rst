@@ -46,7 +46,8 @@ fails.
 =========================== ===================================================
 Group                       Status
 =========================== ===================================================
-``test-olist-*``            Every test of section 3.1 runs in make test
+``test-olist-*``            Every test of section 3.1 runs in make test, except
+                            test-olist-small-seeds-long
 ``test-release-*``          Every test of section 3.3 runs in make test.
                             test-release-engine-group and -tenant fail (known
                             issues)
@@ -195,6 +196,21 @@ test-olist-narrow-bound-listed          test-olist-bound-listed at the same size
 test-olist-narrow-extract-option        test-olist-extract-option at the same size
 test-olist-narrow-two-winners           test-olist-two-winners at the same size
 test-olist-narrow-pushed-split-options  test-olist-pushed-split-options at the same size
+test-olist-small-seeds                  Random traffic on one parent at ``ENTRIES`` = 4 and
+                                        ``SLOTS`` = 4 and 8, four seeds of 3,000 requests at
+                                        each size, both options on the even seeds. Every
+                                        seed runs, and any failure fails the target
+test-olist-small-seeds-long             The same over 24 seeds of 40,000 requests at each
+                                        size, outside make test
+test-olist-deq-entry                    Random traffic at ``ENTRIES`` = ``SLOTS`` = 4 with
+                                        every request repeated on a twin parent under twin
+                                        ids. The twin's DEQ and DEQ_HEAD carry a random
+                                        entry (often a listed id, a rank ahead of the list
+                                        and an early key) where the original's carry zero.
+                                        Every twin response and head report must match the
+                                        original's, on the decision port with both options
+                                        and on the maintenance port
+test-olist-deq-entry-reduced            The same at the shipped sublist size
 rate-olist                              Operations per cycle, each with its perf_hazard_stall,
                                         perf_bank_stall and perf_replay counts, for one
                                         parent under the alternating mixed-weight stream,

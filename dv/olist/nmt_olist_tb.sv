@@ -234,30 +234,42 @@ module nmt_olist_tb
   // --------------------------------------------------------------------------
   // Id pool
   // --------------------------------------------------------------------------
-  int free_ids   [ID_SPACE];
-  int free_at    [ID_SPACE];
+  int free_ids[ID_SPACE];
+  int free_at[ID_SPACE];
   int free_count;
+  int id_limit;  // ids at and above it belong to the twin parents
+
+  // Twin parents
+  int twin_offset;  // parent distance to the twin, 0 when there are no twins
+  int unsigned twin_filled;
+  int unsigned twin_compared;
+  string twin_results[PARENTS][$];
 
   function void ids_reset();
     for (int i = 0; i < int'(ID_SPACE); i++) begin
       free_ids[i] = i;
-      free_at[i]  = i;
+      free_at[i]  = (i < id_limit) ? i : -1;
     end
-    free_count = ID_SPACE;
+    free_count = id_limit;
   endfunction
 
   // An id removed by a request is pushed again only after that request's
   // response, so ids with a removal in flight are drawn again.
   int id_busy[65536];
 
+  // A twin id is pushed right after its own id, so both must be idle
+  function bit id_idle(input int id);
+    return id_busy[id] == 0 && (id_limit == int'(ID_SPACE) || id_busy[id+id_limit] == 0);
+  endfunction
+
   function int id_take();
     int at;
     int id;
     if (free_count == 0) return -1;
     at = rnd(free_count);
-    for (int tries = 0; tries < 64 && id_busy[free_ids[at]] != 0; tries++) at = rnd(free_count);
-    for (int i = 0; i < free_count && id_busy[free_ids[at]] != 0; i++) at = i;
-    if (id_busy[free_ids[at]] != 0) return -1;
+    for (int tries = 0; tries < 64 && !id_idle(free_ids[at]); tries++) at = rnd(free_count);
+    for (int i = 0; i < free_count && !id_idle(free_ids[at]); i++) at = i;
+    if (!id_idle(free_ids[at])) return -1;
     id = free_ids[at];
     free_count--;
     free_ids[at]          = free_ids[free_count];
@@ -270,12 +282,12 @@ module nmt_olist_tb
   // at most are waiting for their response.
   function bit id_ready();
     if (free_count > 2 * int'(TAGS)) return 1'b1;
-    for (int i = 0; i < free_count; i++) if (id_busy[free_ids[i]] == 0) return 1'b1;
+    for (int i = 0; i < free_count; i++) if (id_idle(free_ids[i])) return 1'b1;
     return 1'b0;
   endfunction
 
   function void id_give(input int id);
-    if (id < 0 || id >= int'(ID_SPACE) || free_at[id] >= 0) return;
+    if (id < 0 || id >= id_limit || free_at[id] >= 0) return;
     free_ids[free_count] = id;
     free_at[id]          = free_count;
     free_count++;
@@ -351,6 +363,7 @@ module nmt_olist_tb
       net_listed[i] = 0;
       id_busy[i]    = 0;
     end
+    for (int p = 0; p < int'(PARENTS); p++) twin_results[p].delete();
     pending_total = 0;
     outstanding   = 0;
     mnt_wait      = 0;
@@ -708,6 +721,8 @@ module nmt_olist_tb
       if (exp_removed[tag][i] >= 0) id_busy[exp_removed[tag][i]]--;
     end
 
+    if (twin_offset > 0) twin_check(tag, parent);
+
     observed.push_back(
         {8'(parent), 4'(int'(bus.rsp_status)), 3'(0), bus.rsp_bound, 16'(bus.rsp_entry.id)});
     if (observed.size() > 4096) void'(observed.pop_front());
@@ -822,6 +837,8 @@ module nmt_olist_tb
     weight_extract  = LOC_EN ? 15 : 3;
     weight_deq_head = 5;
     equal_ranks     = 1'b0;
+    id_limit        = ID_SPACE;
+    twin_offset     = 0;
     for (int p = 0; p < int'(PARENTS); p++) base[p] = 24'h10_0000 * p;
   endfunction
 
@@ -839,7 +856,7 @@ module nmt_olist_tb
   endfunction
 
   function bit push_room(input int parent);
-    return id_ready() && olm_total() + pending_total < int'(POOL_CAP) &&
+    return id_ready() && olm_total() + pending_total + (twin_offset > 0 ? 1 : 0) < int'(POOL_CAP) &&
         olm_count(parent) + pending_push[parent] < int'(MAX_KIDS);
   endfunction
 
@@ -885,9 +902,18 @@ module nmt_olist_tb
     int rank;
     int key;
     count = olm_count(parent);
-    if (count == 0 || chance(8)) return int'(rnd(ID_SPACE));
+    if (count == 0 || chance(8)) return int'(rnd(id_limit));
     void'(olm_head(parent, rnd(count), id, rank, key));
     return id;
+  endfunction
+
+  // With twins each port keeps its own parents, because requests of one
+  // parent that meet from both ports could be taken in another order than
+  // those of its twin. The maintenance port then needs a second parent.
+  function int draw_parent(input int port);
+    if (twin_offset == 0) return rnd(active_parents);
+    if (active_parents < 2) return 0;
+    return port + 2 * int'(rnd((active_parents - port + 1) / 2));
   endfunction
 
   function request_t random_request(input int port);
@@ -899,7 +925,7 @@ module nmt_olist_tb
     int weight_pair;
     int weight_remove;
     int rank;
-    parent = rnd(active_parents);
+    parent = draw_parent(port);
     count  = olm_count(parent) + pending_push[parent];
     move_window(parent);
 
@@ -965,6 +991,121 @@ module nmt_olist_tb
     return r;
   endfunction
 
+  // --------------------------------------------------------------------------
+  // Twin parents
+  // --------------------------------------------------------------------------
+  // A twin request repeats a random request on the parent twin_offset higher,
+  // with every id moved up by id_limit. Where the original DEQ or DEQ_HEAD
+  // carries a zero entry, the twin carries a listed id, a rank ahead of the
+  // window and an early key, which would win or be removed if the entry were
+  // read.
+  function request_t twin_request(input request_t r);
+    request_t twin;
+    int       parent;
+    int       count;
+    int       id;
+    int       rank;
+    int       key;
+    twin        = r;
+    parent      = int'(r.parent);
+    twin.parent = 16'(parent + twin_offset);
+    if (r.op == OL_PUSH || r.op == OL_PUSH_DEQ || r.op == OL_EXTRACT) begin
+      twin.id = 16'(int'(r.id) + id_limit);
+    end
+    if (r.bound_valid) twin.bound_id = 16'(int'(r.bound_id) + id_limit);
+    if (r.ext_valid) twin.ext_id = 16'(int'(r.ext_id) + id_limit);
+    if (r.op == OL_PUSH) begin
+      pending_push[parent+twin_offset]++;
+      pending_total++;
+    end
+
+    if (r.op == OL_DEQ || r.op == OL_DEQ_HEAD) begin
+      count = olm_count(parent + twin_offset);
+      if (count > 0 && chance(50)) begin
+        void'(olm_head(parent + twin_offset, rnd(count), id, rank, key));
+      end else begin
+        id = rnd(ID_SPACE);
+      end
+      rank      = chance(50) ? base[parent] - span : window_value(parent);
+      key       = chance(50) ? base[parent] - span : window_value(parent);
+      twin.id   = 16'(id);
+      twin.rank = 24'(rank);
+      twin.key  = 24'(key);
+      if (twin.id != 0 || twin.rank != 0 || twin.key != 0) twin_filled++;
+    end
+    return twin;
+  endfunction
+
+  // Response fields that the specification defines, with twin ids moved down
+  function string twin_text(input int tag);
+    string text;
+    text = $sformatf("op %0d status %0d", exp_op[tag], int'(bus.rsp_status));
+    if ((exp_defined[tag] & DEF_ENTRY) != 0) begin
+      text = {
+        text,
+        " entry ",
+        entry_text(
+            int'(bus.rsp_entry.id) % id_limit, int'(bus.rsp_entry.rank), int'(bus.rsp_entry.key)
+        )
+      };
+    end
+    if ((exp_defined[tag] & DEF_KEY) != 0) text = {text, $sformatf(" key 0x%06x", bus.rsp_key)};
+    text = {text, $sformatf(" bound %0b", bus.rsp_bound)};
+    if ((exp_ext_defined[tag] & DEF_EXT_STATUS) != 0) begin
+      text = {text, $sformatf(" extract %0d", int'(bus.rsp_ext_status))};
+    end
+    if ((exp_ext_defined[tag] & DEF_EXT_ENTRY) != 0) begin
+      text = {
+        text,
+        " ",
+        entry_text(
+            int'(bus.rsp_ext_entry.id) % id_limit,
+            int'(bus.rsp_ext_entry.rank),
+            int'(bus.rsp_ext_entry.key)
+        )
+      };
+    end
+    if (bus.head_valid) begin
+      text = {text, $sformatf(" head %0d", int'(bus.head_count))};
+      for (int i = 0; i < int'(bus.head_count) && i < int'(HEAD_N); i++) begin
+        text = {
+          text,
+          " ",
+          entry_text(
+              int'(bus.head_entry[i].id) % id_limit,
+              int'(bus.head_entry[i].rank),
+              int'(bus.head_entry[i].key)
+          )
+        };
+      end
+    end
+    return text;
+  endfunction
+
+  // The n-th responses of a parent and of its twin must match
+  function void twin_check(input int tag, input int parent);
+    int    other;
+    string text;
+    string seen;
+    other = (parent < twin_offset) ? parent + twin_offset : parent - twin_offset;
+    text  = twin_text(tag);
+    if (twin_results[other].size() == 0) begin
+      twin_results[parent].push_back(text);
+      return;
+    end
+    seen = twin_results[other].pop_front();
+    twin_compared++;
+    if (seen != text) begin
+      fail_kind("twin", $sformatf(
+                "parent %0d and twin %0d differ: %s against %s",
+                (parent < twin_offset) ? parent : other,
+                (parent < twin_offset) ? other : parent,
+                (parent < twin_offset) ? text : seen,
+                (parent < twin_offset) ? seen : text
+                ));
+    end
+  endfunction
+
   function void generate_requests();
     if (stream_budget > 0 && dec_q.size() == 0) begin
       dec_q.push_back(stream_request());
@@ -972,10 +1113,12 @@ module nmt_olist_tb
     end
     if (random_budget > 0 && dec_q.size() < 2) begin
       dec_q.push_back(random_request(DEC));
+      if (twin_offset > 0) dec_q.push_back(twin_request(dec_q[dec_q.size()-1]));
       random_budget--;
     end
-    if (random_budget > 0 && mnt_q.size() < 2) begin
+    if (random_budget > 0 && mnt_q.size() < 2 && (twin_offset == 0 || active_parents > 1)) begin
       mnt_q.push_back(random_request(MNT));
+      if (twin_offset > 0) mnt_q.push_back(twin_request(mnt_q[mnt_q.size()-1]));
       random_budget--;
     end
   endfunction

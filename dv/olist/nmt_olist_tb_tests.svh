@@ -1865,6 +1865,37 @@
   endtask
 
   // --------------------------------------------------------------------------
+  // DEQ entry field
+  // --------------------------------------------------------------------------
+  // Random traffic on the lower half of the parents, each request repeated
+  // at once on a twin in the upper half. The engine must ignore the entry
+  // field of DEQ and DEQ_HEAD, so a twin that carries a random one there
+  // gets the same responses as its original with a zero one.
+  task automatic test_deq_entry(input int count);
+    int leftover;
+    back_to_back();
+    cross_percent = 30;
+    clamp_percent = 30;
+    if (active_parents > int'(PARENTS) / 2) active_parents = PARENTS / 2;
+    fill_target = int'(POOL_CAP) / active_parents / 2;
+    if (fill_target > int'(MAX_KIDS) - 2) fill_target = MAX_KIDS - 2;
+    if (fill_target > 200) fill_target = 200;
+    wait_quiet();
+    twin_offset = PARENTS / 2;
+    id_limit = ID_SPACE / 2;
+    ids_reset();
+    run_random(count);
+
+    leftover = 0;
+    for (int p = 0; p < int'(PARENTS); p++) leftover += twin_results[p].size();
+    twin_offset = 0;
+    if (leftover != 0) fail($sformatf("%0d responses have no twin response", leftover));
+    if (twin_filled == 0) fail("no twin DEQ or DEQ_HEAD carried an entry");
+    $display("  %0d response pairs compared, %0d twin DEQ and DEQ_HEAD requests with an entry",
+             twin_compared, twin_filled);
+  endtask
+
+  // --------------------------------------------------------------------------
   // Rate
   // --------------------------------------------------------------------------
   // Operations per cycle count every accepted request from the first cycle
@@ -1981,6 +2012,7 @@
       "extract-option": test_extract_option(count);
       "two-winners":  test_two_winners(count);
       "pushed-split-options": test_pushed_split_options(count);
+      "deq-entry":    test_deq_entry(count);
       "directed": begin
         test_split_borrow(count / 10);
         test_pushed_split(count / 10);

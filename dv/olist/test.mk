@@ -93,7 +93,9 @@ OLIST_TESTS := \
   narrow-pushed-split:narrow:pushed-split:narrow-pushed-split-cherry:+ops=24 \
   narrow-clamp-dirty:narrow:clamp-dirty:narrow-clamp-dirty-damson:+ops=1500 \
   narrow-side-push:narrow:side-push:narrow-side-push-willow:+ops=72 \
-  behind:reduced:behind:behind-elder:+ops=10
+  behind:reduced:behind:behind-elder:+ops=10 \
+  deq-entry:small:deq-entry:deq-entry-sallow:+ops=6000+parents=2+options=40 \
+  deq-entry-reduced:reduced:deq-entry:deq-entry-reduced-osier:+ops=6000+parents=2+options=40
 
 olist_word = $(word $(2),$(subst :, ,$(1)))
 
@@ -113,6 +115,41 @@ endef
 olist_log = $(OLIST_BUILD)/run/$(call olist_word,$(1),1).log
 
 $(foreach t,$(OLIST_TESTS),$(eval $(call OLIST_TEST_RULE,$(t),$(call olist_log,$(t)))))
+
+# Random same-parent streams at ENTRIES = 4 over several seeds, with both
+# options on the even seeds. The short set runs in make test, the long set
+# only under its own target. Every seed runs, and any failure fails the set.
+OLIST_SEEDS_short := 1 2 3 4
+OLIST_SEEDS_long  := $(shell seq 1 24)
+OLIST_OPS_short   := 3000
+OLIST_OPS_long    := 40000
+
+TESTS += test-olist-small-seeds
+.PHONY: test-olist-small-seeds test-olist-small-seeds-long
+
+define OLIST_SEEDS_RULE
+test-olist-small-seeds$(2): $(OLIST_BUILD)/small/Vnmt_olist_tb $(OLIST_BUILD)/narrow/Vnmt_olist_tb
+	@mkdir -p $(OLIST_BUILD)/run
+	@failed=0; \
+	for build in small narrow; do \
+	  for seed in $(OLIST_SEEDS_$(1)); do \
+	    options=$$$$(( seed % 2 == 0 ? 40 : 0 )); \
+	    log=$(OLIST_BUILD)/run/seeds-$(1)-$$$$build-$$$$seed.log; \
+	    $(OLIST_BUILD)/$$$$build/Vnmt_olist_tb +scenario=small +seed=seeds-$$$$build-$$$$seed \
+	      +ops=$(OLIST_OPS_$(1)) +parents=1 +options=$$$$options >$$$$log 2>&1; \
+	    if grep -q "seed .*: PASS" $$$$log; then \
+	      echo "$$$$build seed $$$$seed options $$$$options: $$$$(grep -h 'requests,' $$$$log)"; \
+	    else \
+	      echo "$$$$build seed $$$$seed options $$$$options: FAIL, log $$$$log"; \
+	      grep -m 3 'ERROR\|FATAL\|FAIL' $$$$log; failed=1; \
+	    fi; \
+	  done; \
+	done; \
+	exit $$$$failed
+endef
+
+$(eval $(call OLIST_SEEDS_RULE,short,))
+$(eval $(call OLIST_SEEDS_RULE,long,-long))
 
 # Operations per cycle of back-to-back decision streams: one parent under
 # mixed weights, one parent under a clamp-heavy stream, every parent, and
