@@ -392,6 +392,7 @@
   localparam int FRAME_UNIT = 64;
   localparam int VTIME_FRACTION = 8;
   localparam longint VTIME_START = 64'h00ff_f000;
+  localparam longint STREAM_LAG_LIMIT = 64'h0020_0000;
 
   int          stream_budget;
   int          stream_kind;
@@ -421,6 +422,7 @@
   int unsigned stream_took_pushed;
   int unsigned stream_bound_wins;
   int unsigned stream_extracts;
+  int unsigned stream_rekeys;
 
   function void stream_reset(input int kind, input int parents, input int lag);
     stream_budget  = 0;
@@ -453,6 +455,7 @@
     stream_took_pushed = 0;
     stream_bound_wins  = 0;
     stream_extracts    = 0;
+    stream_rekeys      = 0;
   endfunction
 
   function void id_claim(input int id);
@@ -604,6 +607,7 @@
     end
     id = waiting[parent].pop_front();
     id_claim(id);
+    stream_rekey(parent, id);
 
     // Entries extracted by the option go back by a plain push now and then
     if (waiting[parent].size() > stream_lag + 1) begin
@@ -611,6 +615,20 @@
     end
     return stream_extract(stream_bound(parent, stream_entry(OL_PUSH_DEQ, parent, id,
                                                             flow_finish[id], flow_start[id], key)));
+  endfunction
+
+  // A flow whose start tag lags the virtual time by more than 2^21 comes
+  // back as newly backlogged, with S at the virtual time. Otherwise a flow
+  // kept out of the list (by the lag, a bound win or the EXTRACT option)
+  // while the clamp raises the virtual time can return far behind the
+  // others, and the listed ranks of the parent come to span 2^23.
+  function void stream_rekey(input int parent, input int id);
+    longint current;
+    current = vtime[parent] >>> VTIME_FRACTION;
+    if (stream_kind != STREAM_WFQ || flow_start[id] + STREAM_LAG_LIMIT >= current) return;
+    flow_start[id]  = current;
+    flow_finish[id] = current + frame_tag(id);
+    stream_rekeys++;
   endfunction
 
   // Called at acceptance, after the model has applied the request
@@ -703,8 +721,9 @@
              name, stream_decisions, stream_clamps, stream_deep, ENTRIES);
     $display("  %0d winners in another %0d-entry block than the one before, %0d took the entry",
              stream_switches, ENTRIES, stream_took_pushed);
-    $display("  pushed by the decision before, %0d bound wins, %0d extracted by the option",
+    $display("  pushed by the decision before, %0d bound wins, %0d extracted by the option,",
              stream_bound_wins, stream_extracts);
+    $display("  %0d flows brought back to the virtual time", stream_rekeys);
   endfunction
 
   // --------------------------------------------------------------------------
@@ -1929,7 +1948,8 @@
              accepted - start_accepted, last_accept - start_cycle, stream_decisions, stream_clamps);
     $display("  %0d changed block, %0d took the previous push,", stream_switches,
              stream_took_pushed);
-    $display("  %0d bound wins, %0d extracted by the option", stream_bound_wins, stream_extracts);
+    $display("  %0d bound wins, %0d extracted by the option, %0d flows brought back",
+             stream_bound_wins, stream_extracts, stream_rekeys);
   endtask
 
   task automatic test_rate(input int count);

@@ -97,15 +97,34 @@ int olm_create(int parents, int max_children, int head_n, int loc_en) {
  */
 /* Ranks are checked against ranks and keys against keys, because the release
  * list carries a time as rank and an arrival stamp as key. */
+/* The listed values and the new one must fit in one window shorter than
+ * 2^23. Every pair is always within 2^23 one way or the other, so the test
+ * takes each listed value's signed offset from the new one and checks the
+ * spread of the offsets. */
 static int check_window(const struct olm_list *list, int value, int is_rank, const char *what) {
+  int low = 0;
+  int high = 0;
+  int low_id = -1;
+  int high_id = -1;
   for (int i = 0; i < list->count; i++) {
     const struct olm_entry *e = &list->entries[i];
-    if (key_distance(is_rank ? e->rank : e->key, value) >= OLM_KEY_HALF) {
-      snprintf(error_text, sizeof(error_text),
-               "%s 0x%06x is not within 2^23 of listed id %d (rank 0x%06x, key 0x%06x)",
-               what, value & OLM_KEY_MASK, e->id, e->rank, e->key);
-      return 1;
+    int offset = ((is_rank ? e->rank : e->key) - value) & OLM_KEY_MASK;
+    if (offset >= OLM_KEY_HALF) offset -= OLM_KEY_MASK + 1;
+    if (offset < low) {
+      low = offset;
+      low_id = e->id;
     }
+    if (offset > high) {
+      high = offset;
+      high_id = e->id;
+    }
+  }
+  if (high - low >= OLM_KEY_HALF) {
+    snprintf(error_text, sizeof(error_text),
+             "%s 0x%06x and the listed %s from id %d (0x%06x) to id %d (0x%06x) span 2^23 or more",
+             what, value & OLM_KEY_MASK, is_rank ? "ranks" : "keys", low_id,
+             (value + low) & OLM_KEY_MASK, high_id, (value + high) & OLM_KEY_MASK);
+    return 1;
   }
   return 0;
 }

@@ -136,7 +136,7 @@ test-olist-small-seeds$(2): $(OLIST_BUILD)/small/Vnmt_olist_tb $(OLIST_BUILD)/na
 	    options=$$$$(( seed % 2 == 0 ? 40 : 0 )); \
 	    log=$(OLIST_BUILD)/run/seeds-$(1)-$$$$build-$$$$seed.log; \
 	    $(OLIST_BUILD)/$$$$build/Vnmt_olist_tb +scenario=small +seed=seeds-$$$$build-$$$$seed \
-	      +ops=$(OLIST_OPS_$(1)) +parents=1 +options=$$$$options >$$$$log 2>&1; \
+	      +ops=$(OLIST_OPS_$(1)) +parents=1 +options=$$$$options >$$$$log 2>&1 || true; \
 	    if grep -q "seed .*: PASS" $$$$log; then \
 	      echo "$$$$build seed $$$$seed options $$$$options: $$$$(grep -h 'requests,' $$$$log)"; \
 	    else \
