@@ -94,7 +94,10 @@ tests hold valid on the decision port in every cycle, so operations on one
 parent meet in flight wherever the engine accepts them. Decision streams
 push each winner back a few decisions later, as the class path does, and an
 id that a request removes is pushed again only after that request's
-response. The tests are listed in the following table.
+response. A stream flow whose start tag lags the virtual time by more than
+2^21 comes back as newly backlogged, so the ranks and keys of a parent stay
+within 2^23 of each other, and the model stops the run when a request would
+leave that window. The tests are listed in the following table.
 
 ======================================= =====================================================
 Target                                  Drives and checks
