@@ -392,6 +392,7 @@
   localparam int FRAME_UNIT = 64;
   localparam int VTIME_FRACTION = 8;
   localparam longint VTIME_START = 64'h00ff_f000;
+  localparam longint STREAM_LAG_LIMIT = 64'h0020_0000;
 
   int          stream_budget;
   int          stream_kind;
@@ -421,6 +422,7 @@
   int unsigned stream_took_pushed;
   int unsigned stream_bound_wins;
   int unsigned stream_extracts;
+  int unsigned stream_rekeys;
 
   function void stream_reset(input int kind, input int parents, input int lag);
     stream_budget  = 0;
@@ -453,6 +455,7 @@
     stream_took_pushed = 0;
     stream_bound_wins  = 0;
     stream_extracts    = 0;
+    stream_rekeys      = 0;
   endfunction
 
   function void id_claim(input int id);
@@ -604,6 +607,7 @@
     end
     id = waiting[parent].pop_front();
     id_claim(id);
+    stream_rekey(parent, id);
 
     // Entries extracted by the option go back by a plain push now and then
     if (waiting[parent].size() > stream_lag + 1) begin
@@ -611,6 +615,20 @@
     end
     return stream_extract(stream_bound(parent, stream_entry(OL_PUSH_DEQ, parent, id,
                                                             flow_finish[id], flow_start[id], key)));
+  endfunction
+
+  // A flow whose start tag lags the virtual time by more than 2^21 comes
+  // back as newly backlogged, with S at the virtual time. Otherwise a flow
+  // kept out of the list (by the lag, a bound win or the EXTRACT option)
+  // while the clamp raises the virtual time can return far behind the
+  // others, and the listed ranks of the parent come to span 2^23.
+  function void stream_rekey(input int parent, input int id);
+    longint current;
+    current = vtime[parent] >>> VTIME_FRACTION;
+    if (stream_kind != STREAM_WFQ || flow_start[id] + STREAM_LAG_LIMIT >= current) return;
+    flow_start[id]  = current;
+    flow_finish[id] = current + frame_tag(id);
+    stream_rekeys++;
   endfunction
 
   // Called at acceptance, after the model has applied the request
@@ -703,8 +721,9 @@
              name, stream_decisions, stream_clamps, stream_deep, ENTRIES);
     $display("  %0d winners in another %0d-entry block than the one before, %0d took the entry",
              stream_switches, ENTRIES, stream_took_pushed);
-    $display("  pushed by the decision before, %0d bound wins, %0d extracted by the option",
+    $display("  pushed by the decision before, %0d bound wins, %0d extracted by the option,",
              stream_bound_wins, stream_extracts);
+    $display("  %0d flows brought back to the virtual time", stream_rekeys);
   endfunction
 
   // --------------------------------------------------------------------------
@@ -1865,6 +1884,37 @@
   endtask
 
   // --------------------------------------------------------------------------
+  // DEQ entry field
+  // --------------------------------------------------------------------------
+  // Random traffic on the lower half of the parents, each request repeated
+  // at once on a twin in the upper half. The engine must ignore the entry
+  // field of DEQ and DEQ_HEAD, so a twin that carries a random one there
+  // gets the same responses as its original with a zero one.
+  task automatic test_deq_entry(input int count);
+    int leftover;
+    back_to_back();
+    cross_percent = 30;
+    clamp_percent = 30;
+    if (active_parents > int'(PARENTS) / 2) active_parents = PARENTS / 2;
+    fill_target = int'(POOL_CAP) / active_parents / 2;
+    if (fill_target > int'(MAX_KIDS) - 2) fill_target = MAX_KIDS - 2;
+    if (fill_target > 200) fill_target = 200;
+    wait_quiet();
+    twin_offset = PARENTS / 2;
+    id_limit = ID_SPACE / 2;
+    ids_reset();
+    run_random(count);
+
+    leftover = 0;
+    for (int p = 0; p < int'(PARENTS); p++) leftover += twin_results[p].size();
+    twin_offset = 0;
+    if (leftover != 0) fail($sformatf("%0d responses have no twin response", leftover));
+    if (twin_filled == 0) fail("no twin DEQ or DEQ_HEAD carried an entry");
+    $display("  %0d response pairs compared, %0d twin DEQ and DEQ_HEAD requests with an entry",
+             twin_compared, twin_filled);
+  endtask
+
+  // --------------------------------------------------------------------------
   // Rate
   // --------------------------------------------------------------------------
   // Operations per cycle count every accepted request from the first cycle
@@ -1898,7 +1948,8 @@
              accepted - start_accepted, last_accept - start_cycle, stream_decisions, stream_clamps);
     $display("  %0d changed block, %0d took the previous push,", stream_switches,
              stream_took_pushed);
-    $display("  %0d bound wins, %0d extracted by the option", stream_bound_wins, stream_extracts);
+    $display("  %0d bound wins, %0d extracted by the option, %0d flows brought back",
+             stream_bound_wins, stream_extracts, stream_rekeys);
   endtask
 
   task automatic test_rate(input int count);
@@ -1981,6 +2032,7 @@
       "extract-option": test_extract_option(count);
       "two-winners":  test_two_winners(count);
       "pushed-split-options": test_pushed_split_options(count);
+      "deq-entry":    test_deq_entry(count);
       "directed": begin
         test_split_borrow(count / 10);
         test_pushed_split(count / 10);
