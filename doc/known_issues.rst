@@ -267,11 +267,13 @@ runs in make test and is reported there without failing the run.
        mixed-weight stream and 0.091 for the clamp-heavy stream on one parent
        against 0.5, 0.791 over 64 parents against 1.0, and 0.061 for the
        one-parent stream with both decision options, with perf_hazard_stall
-       at 141,865, 87,963, 2,919 and 130,400 and perf_replay at 3,882, 0, 0
-       and 2,985 over the 8,000 operations of each stream. The forwarded
-       target row and the narrower head-report wait (Normanton-TM
-       Ordered-List Engine, section 7.1) changed none of the four rates
-       (143,463, 87,963, 2,919 and 130,743 hazard waits before). The mixed
+       at 141,865, 87,963, 2,919 and 130,120 and perf_replay at 3,882, 0, 0
+       and 2,964 over the 8,000 operations of each stream. Passing the tail
+       of a full push sublist to the winner's sublist in one pass lowered
+       the options stream's counts from 130,400 and 2,985 and changed no
+       rate. The forwarded target row and the narrower head-report wait
+       (Normanton-TM Ordered-List Engine, section 7.1) changed none of the
+       four rates (143,463, 87,963, 2,919 and 130,743 hazard waits before). The mixed
        stream ran at 0.085 with 188 second passes before the decision
        options and the testbench's hold-back of ids in flight were added,
        and takes about 3,900 second passes with them. The rise comes from

@@ -686,20 +686,25 @@ edits both sublists in one pass, unless one of the following holds:
 
 * the removal borrows from a neighbour or reads one for the head report;
 * the pushed entry goes into the first sublist, or into the second one
-  while the first holds at most ``HEAD_N`` + 1 entries;
-* the pushed entry's sublist is full and lies just before the winner's.
+  while the first holds at most ``HEAD_N`` + 1 entries.
 
 The pushed entry's sublist is read into the left row and the sublist after
 it into the right row, which the removal does not use in this case. The row
 compare stage compares the entry's rank with the left row, and a second
 copy of the edit logic inserts the entry there. A full sublist moves its
 tail to the front of the next sublist when that one is partly full, and
-otherwise into a new sublist. The write stage writes up to three rows, and
-the last stage places the summaries of the pushed entry's sublist and of
-the sublist that took the tail by pointer. The minimum key of the latter
-is the earlier of its held minimum and the tail's key, because no other
-operation can have changed it since this one's plan. A PUSH_DEQ in any of
-the cases listed inserts its entry by a second pass.
+otherwise into a new sublist. When the full sublist lies just before the
+winner's, its tail goes to the front of the winner's sublist in the same
+edit as the removal, in the way that a borrow from the left takes the left
+tail. The winner's sublist then keeps its count, so the removal borrows
+nothing and no new sublist is taken, and the right row is not read. The
+write stage writes up to three rows, and the last stage places the
+summaries of the pushed entry's sublist and of the sublist that took the
+tail by pointer. The minimum key of the latter is the earlier of its held
+minimum and the tail's key, because no other operation can have changed it
+since this one's plan, except for the winner's sublist, whose summary comes
+from its written row like any removal's. A PUSH_DEQ in any of the cases listed inserts its
+entry by a second pass.
 
 A waiting operation cannot keep its summary vectors over the three cycles
 to its plan stage, so it does not hold there. It and the younger operations on
@@ -762,8 +767,9 @@ Fix-up operations (6.3)            Not built, and not needed with one lane.
 Moved ids for EXTRACT (6.4)        Not built. EXTRACT waits for the older
                                    operations on its parent.
 PUSH_DEQ in one pass (6.4)         Partly built, with the split of the
-                                   pushed entry's sublist. The cases listed
-                                   in 7.1 take a second pass
+                                   pushed entry's sublist and its tail
+                                   passed to the winner's sublist. The cases
+                                   listed in 7.1 take a second pass
                                    (``perf_replay``).
 Freed sublist hold (6.5)           Not built. A sublist is freed at its
                                    write, which is safe because a dirty
@@ -823,7 +829,8 @@ hold of operations sent back to issue, for that engine with PUSH_DEQ in one
 pass, for that engine with the eight-way minimum trees, the row encode and
 edit in one stage and the issue of operations sent back one cycle before
 the older operation's last stage (short loop), and for the present RTL,
-which adds the forwarded target row and the head-report rule of 7.1.
+which adds the forwarded target row, the head-report rule of 7.1 and the
+tail of a full push sublist passed to the winner's sublist in one pass.
 
 =================== ====== ========== ======== =========== ======== ===== =======
 Stream              Target Serialized One lane Stale bound One pass Short Present
@@ -851,15 +858,20 @@ One parent, clamp   Present    87,963            0               0
 64 parents          Short loop 2,919             0               0
 64 parents          Present    2,919             0               0
 One parent, options Short loop 130,743           3,354           2,983
-One parent, options Present    130,400           3,223           2,985
+One parent, options Target row 130,400           3,223           2,985
+One parent, options Present    130,120           3,223           2,964
 =================== ========== ================= =============== ===========
 
-The forwarded target row leaves the rates as they were. It removes only the
-wait on a dirty target, and the operations of these streams are still sent
-back by the other conditions of 7.1, chiefly a dirty neighbour of a full
-target and the barrier of an older PUSH_DEQ's second pass in the mixed
-stream and the clamp in the clamp-heavy stream, which the forwarded row
-does not cover.
+The rows marked target row were measured before the tail of a full push
+sublist was passed to the winner's sublist in one pass. That change lowers
+perf_replay of the options stream by 21 and its hazard waits by 280, leaves
+the counts of the other streams as they were, and changes no rate in its
+third decimal. The forwarded target row also leaves the rates as they were.
+It removes only the wait on a dirty target, and the operations of these
+streams are still sent back by the other conditions of 7.1, chiefly a dirty
+neighbour of a full target and the barrier of an older PUSH_DEQ's second
+pass in the mixed stream and the clamp in the clamp-heavy stream, which the
+forwarded row does not cover.
 
 Before the decision options and the testbench's hold-back of ids whose
 removal is in flight were added, the same RTL pipeline gave 0.085 for the

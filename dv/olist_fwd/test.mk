@@ -12,7 +12,8 @@ OLIST_FWD_TESTS := \
   fwd-one-parent:reduced:mixed:fwd-one-parent-bramble:+ops=30000+parents=1 \
   fwd-one-parent-options:reduced:mixed:fwd-one-parent-options-briar:+ops=30000+parents=1+options=40 \
   fwd-two-winners:reduced:two-winners:fwd-two-winners-gorse:+ops=60 \
-  fwd-wrap-one-parent:reduced:wrap:fwd-wrap-one-parent-furze:+ops=20000+parents=1
+  fwd-wrap-one-parent:reduced:wrap:fwd-wrap-one-parent-furze:+ops=20000+parents=1 \
+  fwd-narrow-alternate:narrow:alternate:fwd-narrow-alternate-bilberry:+ops=4000
 
 OLIST_FWD_TARGETS := $(foreach t,$(OLIST_FWD_TESTS),test-olist-$(call olist_word,$(t),1))
 TESTS += $(OLIST_FWD_TARGETS)

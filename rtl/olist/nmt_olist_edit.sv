@@ -18,6 +18,8 @@ module nmt_olist_edit
     input logic                                 split_right,
     input logic                                 borrow_left,
     input logic                                 borrow_right,
+    input logic                                 prepend,
+    input olist_entry_t                         prepend_entry,
 
     // Head position
     input logic                         slot_first,
@@ -87,7 +89,7 @@ module nmt_olist_edit
   olist_entry_t             left_tail;
 
   assign removed   = row_target[IDX_W'(index)];
-  assign left_tail = row_left[IDX_W'(count_left-CNT_W'(1))];
+  assign left_tail = prepend ? prepend_entry : row_left[IDX_W'(count_left-CNT_W'(1))];
   assign tail      = (index == FULL) ? entry : row_target[ENTRIES-1];
 
   always_comb begin
@@ -184,7 +186,10 @@ module nmt_olist_edit
       target_row   = removed_row;
       target_write = 1'b1;
 
-      if (count_target == CNT_W'(1)) begin
+      if (prepend) begin
+        target_row   = borrowed_left_row;
+        target_count = count_target;
+      end else if (count_target == CNT_W'(1)) begin
         target_write = 1'b0;
         target_freed = 1'b1;
       end else if (borrow_left) begin

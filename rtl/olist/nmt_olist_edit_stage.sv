@@ -81,6 +81,8 @@ module nmt_olist_edit_stage
   logic               side_push;
   logic               side_alloc;
   row_t               edit_other_row;
+  logic               push_front;
+  olist_entry_t       push_tail;
 
   always_comb begin
     logic winner_first;
@@ -97,10 +99,15 @@ module nmt_olist_edit_stage
     remove = edit_in.valid && edit_in.remove && !entry_wins && !bound_wins && !edit_in.swap;
     insert = edit_in.valid && edit_in.insert;
     side_push = remove && edit_in.side_push;
-    side_alloc = side_push && edit_in.count_push == FULL && !edit_in.push_split_right;
+    push_front = side_push && edit_in.push_front;
+    side_alloc = side_push && edit_in.count_push == FULL && !edit_in.push_split_right &&
+        !edit_in.push_front;
     need_alloc = side_alloc || (insert &&
         (edit_in.list_empty || (edit_in.count_target == FULL && !edit_in.split_right)));
   end
+
+  // Tail that a full push sublist passes to the winner's sublist
+  assign push_tail = (edit_in.push_position == FULL) ? edit_in.entry : row_left[ENTRIES-1];
 
   nmt_olist_edit #(
       .ENTRIES(ENTRIES),
@@ -116,6 +123,8 @@ module nmt_olist_edit_stage
       .split_right     (edit_in.split_right),
       .borrow_left     (edit_in.borrow_left),
       .borrow_right    (edit_in.borrow_right),
+      .prepend         (push_front),
+      .prepend_entry   (push_tail),
       .slot_first      (edit_in.slot_first),
       .slot_second     (edit_in.slot_second),
       .first_count     (edit_in.first_count),
@@ -177,6 +186,8 @@ module nmt_olist_edit_stage
       .split_right     (edit_in.push_split_right),
       .borrow_left     (1'b0),
       .borrow_right    (1'b0),
+      .prepend         (1'b0),
+      .prepend_entry   (edit_in.entry),
       .slot_first      (1'b0),
       .slot_second     (1'b0),
       .first_count     ('0),
@@ -284,11 +295,16 @@ module nmt_olist_edit_stage
     // The removal moves no entry, so the pushed entry and a spilled tail
     // take both location writes.
     if (side_push) begin
-      op.other_ptr       = op.ptr_push;
-      op.other_count     = push_count;
-      op.other_write     = 1'b1;
-      op.spill_kind      = spill_kind;
-      op.spill_write     = spill_write;
+      op.other_ptr   = op.ptr_push;
+      op.other_count = push_count;
+      op.other_write = 1'b1;
+      op.spill_kind  = spill_kind;
+      op.spill_write = spill_write;
+      if (push_front) begin
+        op.spill_kind  = '0;
+        op.spill_write = 1'b0;
+        op.spill_ptr   = op.ptr_target;
+      end
       op.loc_entry_valid = LOC_EN;
       op.loc_entry_ptr   = push_entry_spilled ? op.spill_ptr : op.ptr_push;
       op.loc_shift_valid = LOC_EN && push_shifted_valid;

@@ -287,8 +287,17 @@ module nmt_olist_stages
       right_partial = has_right && right.count != FULL;
       target_full = target.count == FULL;
 
-      op.borrow_left = op.remove && !op.swap && target_full && left_partial;
-      op.borrow_right = op.remove && !op.swap && target_full && !left_partial && right_partial;
+      // A full sublist of the pushed entry just before the winner's passes
+      // its tail to the front of the winner's sublist in the same pass. The
+      // winner's sublist then keeps its count and borrows nothing.
+      op.push_front = op.kind == KIND_PUSH_DEQ && op.status == OLS_OK && op.has_winner &&
+          !op.swap && !op.bound_eligible && desc.slot[op.push_slot].count == FULL &&
+          USED_W'(op.push_slot) + USED_W'(1) == USED_W'(op.slot) && op.push_slot != '0 &&
+          !(op.push_slot == SLOT_W'(1) && desc.slot[0].count <= CNT_W'(HEAD_N + 1));
+
+      op.borrow_left = op.remove && !op.swap && !op.push_front && target_full && left_partial;
+      op.borrow_right = op.remove && !op.swap && !op.push_front && target_full && !left_partial &&
+          right_partial;
       op.split_right = op.insert && !op.list_empty && target_full && right_partial;
       op.slot_first = op.slot == '0;
       op.slot_second = op.slot == SLOT_W'(1);
@@ -324,11 +333,14 @@ module nmt_olist_stages
         op.side_push = op.mark_push && !op.bound_eligible && !op.borrow_left && !op.borrow_right &&
             !op.read_left && !op.read_right && op.push_slot != '0 &&
             !(op.push_slot == SLOT_W'(1) && desc.slot[0].count <= CNT_W'(HEAD_N + 1)) &&
-            !(op.count_push == FULL && op.push_slot + SLOT_W'(1) == op.slot);
-        op.push_split_right = op.count_push == FULL &&
+            (op.push_front || !(op.count_push == FULL && op.push_slot + SLOT_W'(1) == op.slot));
+        op.push_split_right = op.count_push == FULL && !op.push_front &&
             USED_W'(op.push_slot) + USED_W'(1) < desc.used && op.count_push_right != FULL;
 
-        op.mark_push_right = op.mark_push && USED_W'(op.push_slot) + USED_W'(1) < desc.used &&
+        // The sublist after a full push sublist takes its tail. With the
+        // tail going to the winner's sublist that is the removal's own mark.
+        op.mark_push_right = op.mark_push && !op.push_front &&
+            USED_W'(op.push_slot) + USED_W'(1) < desc.used &&
             desc.slot[op.push_slot].count == FULL;
         op.ptr_push = desc.slot[op.push_slot].ptr;
         op.ptr_push_right = desc.slot[op.push_slot+SLOT_W'(1)].ptr;

@@ -133,6 +133,7 @@ typedef struct packed {
   logic [1:0]                fwd_source;
   // Pushed entry of a PUSH_DEQ edited in the same pass
   logic                      side_push;
+  logic                      push_front;
   logic                      push_split_right;
   count_t                    count_push;
   count_t                    count_push_right;
