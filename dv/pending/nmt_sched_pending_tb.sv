@@ -28,11 +28,14 @@ module nmt_sched_pending_tb;
   tenant_id_t               best_tenant     [CLASSES];
   key_t                     best_start      [CLASSES];
   key_t                     best_finish     [CLASSES];
+  logic       [CLASSES-1:0] best_tied;
   logic                     take_valid;
   class_id_t                take_class;
   logic                     drain_valid;
   logic                     drain_any;
   class_id_t                drain_skip_class;
+  logic                     drain_tie;
+  class_id_t                drain_tie_class;
   logic                     drain_found;
   tenant_id_t               drain_tenant;
   class_id_t                drain_class;
@@ -66,11 +69,14 @@ module nmt_sched_pending_tb;
       .best_tenant     (best_tenant),
       .best_start      (best_start),
       .best_finish     (best_finish),
+      .best_tied       (best_tied),
       .take_valid      (take_valid),
       .take_class      (take_class),
       .drain_valid     (drain_valid),
       .drain_any       (drain_any),
       .drain_skip_class(drain_skip_class),
+      .drain_tie       (drain_tie),
+      .drain_tie_class (drain_tie_class),
       .drain_found     (drain_found),
       .drain_tenant    (drain_tenant),
       .drain_class     (drain_class),
@@ -167,6 +173,20 @@ module nmt_sched_pending_tb;
     return 1'b0;
   endfunction
 
+  // Oldest visible entry of a class with the rank of its best entry, or -1
+  // when that is the best entry itself
+  function automatic int model_tie(input int unsigned cls);
+    int best;
+    best = model_best(cls);
+    if (best < 0) return -1;
+    for (int i = 0; i < best; i++) begin
+      if (model[i].cls == cls && model_visible(i) && model[i].finish == model[best].finish) begin
+        return i;
+      end
+    end
+    return -1;
+  endfunction
+
   // Oldest visible entry outside a class, or of any class
   function automatic int model_oldest(input bit any, input int unsigned skip);
     for (int i = 0; i < model.size(); i++) begin
@@ -230,6 +250,8 @@ module nmt_sched_pending_tb;
   int unsigned takes;
   int unsigned drains;
   int unsigned full_slots;
+  int unsigned tie_drains;
+  int unsigned tie_eligible_mixed;
   int unsigned tie_takes;
   int unsigned none_eligible_takes;
   int unsigned back_to_back_takes;
@@ -257,6 +279,9 @@ module nmt_sched_pending_tb;
         fail($sformatf("class %0d best tenant %0d S %06h F %06h, expected %0d S %06h F %06h", c,
                        best_tenant[c], best_start[c], best_finish[c], model[best].tenant,
                        model[best].start, model[best].finish));
+      end
+      if (best_tied[c] != (model_tie(c) >= 0)) begin
+        fail($sformatf("class %0d tie flag %0d, expected %0d", c, best_tied[c], model_tie(c) >= 0));
       end
     end
     if (int'(level) != model.size()) begin
@@ -300,6 +325,8 @@ module nmt_sched_pending_tb;
     drain_valid = 1'b0;
     drain_any   = 1'b0;
     drain_skip_class = class_id_t'(rand_below(CLASSES));
+    drain_tie   = 1'b0;
+    drain_tie_class = class_id_t'(rand_below(CLASSES));
     if (!hold_removals && cycle % 2 == 0) begin
       if (full) begin
         drain_valid = 1'b1;
@@ -311,7 +338,12 @@ module nmt_sched_pending_tb;
           cls = take_every_slot ? 0 : rand_below(class_count);
           if (best_valid[cls]) chosen = int'(cls);
         end
-        if (chosen >= 0) begin
+        // A tied best entry gives the slot to a plain push of the tie
+        if (chosen >= 0 && best_tied[chosen]) begin
+          drain_valid     = 1'b1;
+          drain_tie       = 1'b1;
+          drain_tie_class = class_id_t'(chosen);
+        end else if (chosen >= 0) begin
           take_valid = 1'b1;
           take_class = class_id_t'(chosen);
         end
@@ -319,6 +351,7 @@ module nmt_sched_pending_tb;
     end else if (!hold_removals && chance(drain_percent)) begin
       drain_valid = 1'b1;
       drain_any   = chance(10);
+      drain_tie   = chance(10);
     end
 
     // Listings, never more than the free entries
@@ -386,11 +419,20 @@ module nmt_sched_pending_tb;
 
     // Drain answer against the model
     if (drain_valid) begin
-      oldest = model_oldest(drain_any, drain_skip_class);
-      skip   = int'(drain_skip_class);
+      if (drain_tie) begin
+        oldest = model_tie(drain_tie_class);
+        best   = model_best(drain_tie_class);
+        if (oldest >= 0 && model_le(model[best].start, key_history[(cycle+2)%4][drain_tie_class]) !=
+            model_le(model[oldest].start, key_history[(cycle+2)%4][drain_tie_class])) begin
+          tie_eligible_mixed++;
+        end
+      end else begin
+        oldest = model_oldest(drain_any, drain_skip_class);
+      end
+      skip = int'(drain_skip_class);
       if (drain_found != (oldest >= 0)) begin
-        fail($sformatf("drain any %0d skip %0d found %0d, expected %0d", drain_any, skip,
-                       drain_found, oldest >= 0));
+        fail($sformatf("drain tie %0d any %0d skip %0d found %0d, expected %0d", drain_tie,
+                       drain_any, skip, drain_found, oldest >= 0));
       end else if (oldest >= 0) begin
         if (drain_tenant != tenant_id_t'(model[oldest].tenant) ||
             drain_class != class_id_t'(model[oldest].cls) ||
@@ -401,6 +443,7 @@ module nmt_sched_pending_tb;
         end
         model.delete(oldest);
         drains++;
+        if (drain_tie) tie_drains++;
       end
     end
   endtask
@@ -418,6 +461,8 @@ module nmt_sched_pending_tb;
     drain_valid      = 1'b0;
     drain_any        = 1'b0;
     drain_skip_class = '0;
+    drain_tie        = 1'b0;
+    drain_tie_class  = '0;
   endtask
 
   task automatic apply_reset(input int unsigned cycles);
@@ -510,6 +555,107 @@ module nmt_sched_pending_tb;
   task automatic take_of(input int unsigned cls);
     take_valid = 1'b1;
     take_class = class_id_t'(cls);
+  endtask
+
+  task automatic expect_tied(input int unsigned cls, input bit tied);
+    if (best_tied[cls] != tied) begin
+      fail($sformatf("scripted: class %0d tie flag %0d, expected %0d", cls, best_tied[cls], tied));
+    end
+  endtask
+
+  // Plain push of the tie of a class in a decision slot
+  task automatic tie_push_of(input int unsigned cls, input int unsigned tenant);
+    drain_valid     = 1'b1;
+    drain_tie       = 1'b1;
+    drain_tie_class = class_id_t'(cls);
+    #0.25;
+    if (!drain_found || drain_tenant != tenant_id_t'(tenant)) begin
+      fail($sformatf("scripted: tie push of class %0d gave %0d (found %0d), expected %0d", cls,
+                     drain_tenant, drain_found, tenant));
+    end
+  endtask
+
+  // Two entries of class 5, the second listed one cycle after the first with
+  // its rank raised by second_offset, checked before and after the first
+  // removal
+  task automatic tie_case(input int unsigned first, input int unsigned first_start,
+                          input int unsigned second, input int unsigned second_start,
+                          input int unsigned finish, input int unsigned second_offset,
+                          input int unsigned best, input bit tied);
+    begin_step();
+    list_on(0, first, 5, first_start, finish);
+    end_step();
+    begin_step();
+    list_on(0, second, 5, second_start, finish + second_offset);
+    end_step();
+    idle_steps(1);
+    to_even_cycle();
+    expect_best(5, best);
+    expect_tied(5, tied);
+    if (tied) begin
+      tie_push_of(5, first);
+    end else begin
+      take_of(5);
+    end
+    end_step();
+    to_even_cycle();
+    expect_best(5, (best == first) ? second : best);
+    expect_tied(5, 1'b0);
+    take_of(5);
+    end_step();
+    begin_step();
+    expect_best(5, -1);
+    end_step();
+  endtask
+
+  // Rank tie guard, with class 5 under the key reference + 1000
+  task automatic scenario_ties(input int unsigned reference);
+    class_key[5] = key_t'((reference + 1000) & KEY_MASK);
+    idle_steps(3);
+
+    // Older not eligible, younger eligible, one rank: the older is pushed first
+    tie_case(20, reference + 3000, 21, reference + 500, reference + 5000, 0, 21, 1'b1);
+
+    // Older eligible, younger not: the older is the best and is carried
+    tie_case(22, reference + 500, 23, reference + 3000, reference + 6000, 0, 22, 1'b0);
+
+    // Neither eligible, the younger with the smaller S
+    tie_case(24, reference + 4000, 25, reference + 3000, reference + 7000, 0, 25, 1'b1);
+
+    // Neither eligible, the older with the smaller S
+    tie_case(26, reference + 3000, 27, reference + 4000, reference + 7000, 0, 26, 1'b0);
+
+    // Both eligible, so the older wins the tie
+    tie_case(28, reference + 900, 29, reference + 100, reference + 7500, 0, 28, 1'b0);
+
+    // Older not eligible with a smaller rank: no guard across ranks
+    tie_case(30, reference + 3000, 31, reference + 500, reference + 8000, 1, 31, 1'b0);
+
+    // Three of one rank on the ports of one cycle, the last one eligible:
+    // both older entries are pushed, oldest first, before the best is carried
+    begin_step();
+    list_on(0, 32, 5, reference + 3000, reference + 9000);
+    list_on(1, 33, 5, reference + 2500, reference + 9000);
+    list_on(2, 34, 5, reference + 200, reference + 9000);
+    end_step();
+    idle_steps(1);
+    to_even_cycle();
+    expect_best(5, 34);
+    expect_tied(5, 1'b1);
+    tie_push_of(5, 32);
+    end_step();
+    to_even_cycle();
+    expect_best(5, 34);
+    expect_tied(5, 1'b1);
+    tie_push_of(5, 33);
+    end_step();
+    to_even_cycle();
+    expect_best(5, 34);
+    expect_tied(5, 1'b0);
+    take_of(5);
+    end_step();
+    idle_steps(2);
+    if (level != 0) fail("scripted: set not empty after the tie cases");
   endtask
 
   task automatic scenario_scripted();
@@ -623,6 +769,8 @@ module nmt_sched_pending_tb;
     end
     idle_steps(2);
     if (level != 0) fail("scripted: set not empty after drains");
+
+    scenario_ties(reference);
   endtask
 
   task automatic scenario_directed();
@@ -639,6 +787,7 @@ module nmt_sched_pending_tb;
     key_mode = KEYS_RANDOM;
     run_cycles(3000);
     if (tie_takes == 0) fail("no take among equal keys");
+    if (tie_eligible_mixed == 0) fail("no tie push with one entry eligible and one not");
 
     // None eligible
     settings_default();
@@ -711,6 +860,8 @@ module nmt_sched_pending_tb;
              tie_takes, none_eligible_takes);
     $display("  %0d takes one slot after the last of their class, %0d wrap crossings",
              back_to_back_takes, wrap_crossings);
+    $display("  %0d tie pushes, %0d of them with one entry eligible and one not", tie_drains,
+             tie_eligible_mixed);
     if (takes == 0 || drains == 0) fail("no take or no drain");
     if (errors != 0) $fatal(1, "TEST FAILED seed %0d scenario %s, %0d errors", seed, scenario,
                             errors);

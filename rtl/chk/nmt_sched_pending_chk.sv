@@ -19,9 +19,11 @@ module nmt_sched_pending_chk
     input logic       [          PENDING-1:0] slot_written,
     input logic       [          PENDING-1:0] remove,
     input logic       [          CLASSES-1:0] best_valid,
+    input logic       [          CLASSES-1:0] best_tied,
     input logic                               take_valid,
     input class_id_t                          take_class,
     input logic                               drain_valid,
+    input logic                               drain_tie,
     input logic                               drain_found,
     input logic                               full,
     input logic       [$clog2(PENDING+1)-1:0] level
@@ -103,6 +105,15 @@ module nmt_sched_pending_chk
   assert property (@(posedge clk) disable iff (!rst_n) take_valid |-> best_valid[take_class])
   else $error("take of class %0d with no pending entry", take_class);
 
+  // The decision slot of a class whose best entry is tied goes to the tie
+  a_take_not_tied :
+  assert property (@(posedge clk) disable iff (!rst_n) take_valid |-> !best_tied[take_class])
+  else $error("take of class %0d past an older entry of equal rank", take_class);
+
+  a_tie_under_best :
+  assert property (@(posedge clk) disable iff (!rst_n) (best_tied & ~best_valid) == '0)
+  else $error("tie flag without a best entry");
+
   a_one_removal :
   assert property (@(posedge clk) disable iff (!rst_n) !(take_valid && drain_valid))
   else $error("take and drain in one cycle");
@@ -127,6 +138,9 @@ module nmt_sched_pending_chk
   c_drain_found :
   cover property (@(posedge clk) disable iff (!rst_n) drain_valid && drain_found);
 
+  c_tie_drain :
+  cover property (@(posedge clk) disable iff (!rst_n) drain_valid && drain_tie && drain_found);
+
 endmodule
 
 `ifndef SYNTHESIS
@@ -146,9 +160,11 @@ bind nmt_sched_pending nmt_sched_pending_chk #(
     .slot_written  (slot_written),
     .remove        (remove),
     .best_valid    (best_valid),
+    .best_tied     (best_tied),
     .take_valid    (take_valid),
     .take_class    (take_class),
     .drain_valid   (drain_valid),
+    .drain_tie     (drain_tie),
     .drain_found   (drain_found),
     .full          (full),
     .level         (level)

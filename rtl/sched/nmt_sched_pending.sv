@@ -38,6 +38,7 @@ module nmt_sched_pending
     output tenant_id_t               best_tenant[CLASSES],
     output key_t                     best_start [CLASSES],
     output key_t                     best_finish[CLASSES],
+    output logic       [CLASSES-1:0] best_tied,
 
     // Decision take
     input logic      take_valid,
@@ -47,6 +48,8 @@ module nmt_sched_pending
     input  logic       drain_valid,
     input  logic       drain_any,
     input  class_id_t  drain_skip_class,
+    input  logic       drain_tie,
+    input  class_id_t  drain_tie_class,
     output logic       drain_found,
     output tenant_id_t drain_tenant,
     output class_id_t  drain_class,
@@ -99,7 +102,7 @@ module nmt_sched_pending
   // --------------------------------------------------------------------------
   // finish_first[i][j] and start_first[i][j] order two entries by key and then
   // by listing. Both are fixed while the pair is held, so they are written
-  // once, when the later entry is listed.
+  // once, when the later entry is listed, and so is finish_equal[i][j].
   logic       [PENDING-1:0] entry_valid;
   tenant_id_t               entry_tenant   [ PENDING];
   class_id_t                entry_class    [ PENDING];
@@ -109,8 +112,10 @@ module nmt_sched_pending
   logic       [PENDING-1:0] finish_first   [ PENDING];
   logic       [PENDING-1:0] start_first    [ PENDING];
   logic       [PENDING-1:0] older          [ PENDING];
+  logic       [PENDING-1:0] finish_equal   [ PENDING];
 
   logic       [PENDING-1:0] best_onehot    [ CLASSES];
+  logic       [PENDING-1:0] tie_onehot     [ CLASSES];
   logic       [PENDING-1:0] oldest_any;
   logic       [PENDING-1:0] oldest_other   [ CLASSES];
   logic       [PENDING-1:0] remove;
@@ -167,6 +172,8 @@ module nmt_sched_pending
   logic [ PENDING-1:0] new_start_first  [LISTINGS];
   logic [LISTINGS-1:0] pair_finish_first[LISTINGS];
   logic [LISTINGS-1:0] pair_start_first [LISTINGS];
+  logic [ PENDING-1:0] new_finish_equal [LISTINGS];
+  logic [LISTINGS-1:0] pair_finish_equal[LISTINGS];
   logic [LISTINGS-1:0] new_eligible;
   logic [ PENDING-1:0] held_eligible;
 
@@ -176,8 +183,10 @@ module nmt_sched_pending
       for (int j = 0; j < PENDING; j++) begin
         new_finish_first[n][j] = key_lt(list_finish[n], entry_finish[j]);
         new_start_first[n][j]  = key_lt(list_start[n], entry_start[j]);
+        new_finish_equal[n][j] = list_finish[n] == entry_finish[j];
       end
       for (int m = 0; m < LISTINGS; m++) begin
+        pair_finish_equal[n][m] = list_finish[n] == list_finish[m];
         if (n < m) begin
           pair_finish_first[n][m] = key_le(list_finish[n], list_finish[m]);
           pair_start_first[n][m]  = key_le(list_start[n], list_start[m]);
@@ -220,14 +229,17 @@ module nmt_sched_pending
           finish_first[i][j] <= pair_finish_first[slot_port[i]][slot_port[j]];
           start_first[i][j]  <= pair_start_first[slot_port[i]][slot_port[j]];
           older[i][j]        <= slot_port[i] < slot_port[j];
+          finish_equal[i][j] <= pair_finish_equal[slot_port[i]][slot_port[j]];
         end else if (slot_written[i]) begin
           finish_first[i][j] <= new_finish_first[slot_port[i]][j];
           start_first[i][j]  <= new_start_first[slot_port[i]][j];
           older[i][j]        <= 1'b0;
+          finish_equal[i][j] <= new_finish_equal[slot_port[i]][j];
         end else if (slot_written[j]) begin
           finish_first[i][j] <= !new_finish_first[slot_port[j]][i];
           start_first[i][j]  <= !new_start_first[slot_port[j]][i];
           older[i][j]        <= 1'b1;
+          finish_equal[i][j] <= new_finish_equal[slot_port[j]][i];
         end
       end
     end
@@ -252,7 +264,9 @@ module nmt_sched_pending
   logic [PENDING-1:0] beats            [PENDING];
   logic [PENDING-1:0] wins;
   logic [PENDING-1:0] first_any;
+  logic [PENDING-1:0] rank_lead;
   logic [PENDING-1:0] best_onehot_next [CLASSES];
+  logic [PENDING-1:0] tie_onehot_next  [CLASSES];
   logic [PENDING-1:0] oldest_other_next[CLASSES];
 
   always_comb begin
@@ -269,13 +283,17 @@ module nmt_sched_pending
       end
     end
 
+    // rank_lead marks the oldest live entry of each rank within a class
     for (int i = 0; i < PENDING; i++) begin
       wins[i]      = live[i];
       first_any[i] = live[i];
+      rank_lead[i] = live[i];
       for (int j = 0; j < PENDING; j++) begin
         if (j != i) begin
-          wins[i]      = wins[i] && (!live[j] || !same_class[i][j] || beats[i][j]);
+          wins[i] = wins[i] && (!live[j] || !same_class[i][j] || beats[i][j]);
           first_any[i] = first_any[i] && (!live[j] || !older[j][i]);
+          rank_lead[i] = rank_lead[i] &&
+              (!live[j] || !same_class[i][j] || !finish_equal[j][i] || !older[j][i]);
         end
       end
     end
@@ -284,6 +302,24 @@ module nmt_sched_pending
       for (int i = 0; i < PENDING; i++) begin
         best_onehot_next[c][i]  = wins[i] && (entry_class[i] == class_id_t'(c));
         oldest_other_next[c][i] = live[i] && (entry_class[i] != class_id_t'(c));
+      end
+    end
+
+    // Rank tie guard
+    // A carried entry that loses is pushed after every listed entry of its
+    // rank, so it must not pass an older pending entry of the same rank. The
+    // oldest entry of the best entry's rank is offered for a plain PUSH.
+    for (int c = 0; c < CLASSES; c++) begin
+      for (int i = 0; i < PENDING; i++) begin
+        tie_onehot_next[c][i] = 1'b0;
+        for (int j = 0; j < PENDING; j++) begin
+          if (j != i) begin
+            tie_onehot_next[c][i] = tie_onehot_next[c][i] ||
+                (best_onehot_next[c][j] && finish_equal[i][j]);
+          end
+        end
+        tie_onehot_next[c][i] = tie_onehot_next[c][i] && rank_lead[i] &&
+            (entry_class[i] == class_id_t'(c));
         for (int j = 0; j < PENDING; j++) begin
           if (j != i) begin
             oldest_other_next[c][i] = oldest_other_next[c][i] &&
@@ -298,12 +334,14 @@ module nmt_sched_pending
     if (!rst_n) begin
       for (int c = 0; c < CLASSES; c++) begin
         best_onehot[c]  <= '0;
+        tie_onehot[c]   <= '0;
         oldest_other[c] <= '0;
       end
       oldest_any <= '0;
     end else begin
       for (int c = 0; c < CLASSES; c++) begin
         best_onehot[c]  <= best_onehot_next[c];
+        tie_onehot[c]   <= tie_onehot_next[c];
         oldest_other[c] <= oldest_other_next[c];
       end
       oldest_any <= first_any;
@@ -329,6 +367,7 @@ module nmt_sched_pending
   always_comb begin
     for (int c = 0; c < CLASSES; c++) begin
       best_valid[c] = best_onehot[c] != '0;
+      best_tied[c]  = tie_onehot[c] != '0;
     end
   end
 
@@ -338,7 +377,13 @@ module nmt_sched_pending
   logic [PENDING-1:0] drain_onehot;
 
   always_comb begin
-    drain_onehot = drain_any ? oldest_any : oldest_other[drain_skip_class];
+    if (drain_tie) begin
+      drain_onehot = tie_onehot[drain_tie_class];
+    end else if (drain_any) begin
+      drain_onehot = oldest_any;
+    end else begin
+      drain_onehot = oldest_other[drain_skip_class];
+    end
     if (!drain_valid) begin
       drain_onehot = '0;
     end
