@@ -79,17 +79,13 @@ runs in make test and is reported there without failing the run.
        issues one request at a time. The three-port tag unit has not been
        synthesized (make synth-unit-vtime not run).
    * - Class pending set carry rule
-     - Every listing enters nmt_sched_pending, but a class decision carries
-       a pending tenant in its PUSH_DEQ only when the set holds exactly one
-       tenant of that class. With two or more, the oldest is drained by a
-       plain PUSH first, which costs a tenant-list operation. Carrying the
-       best pending tenant whatever its age, as the architecture gives it,
-       breaks rank ties: a carried tenant that loses is placed ahead of an
-       older pending tenant of equal rank, which then loses a tie that its
-       earlier listing should win (block specification, section 6.6). The
-       architecture needs a carry that never passes an older tenant of equal
-       rank, or a listing stamp in the engine's tie order (Normanton-TM
-       Scheduler Design, section 14.2). The set has not been synthesized or
+     - Built. Each class decision carries the best pending tenant of its
+       class under its key, and a decision slot whose best tenant has an
+       older pending tenant of the same rank is spent on a plain PUSH of
+       that tenant first, counted in CNT_DECISION_WAITS (Normanton-TM
+       Scheduler Design, sections 6.1 and 14.2). Pending tenants of other
+       classes are not pushed in phase 1 of the slot, because the sequencer
+       has no spare tenant-list cycle. The set has not been synthesized or
        timed.
    * - Shared port order
      - The sequencer takes the tenant table, the tag unit, the shaper, the

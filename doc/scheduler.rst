@@ -341,18 +341,35 @@ enters the pending set in its listing cycle x, with its keys, and is
 visible to decisions from x. Each entry holds the tenant, its class, its
 listing cycle, F_old (the tenant's stored finish tag), the product P of its
 head length and w_t^-1, and the keys of section 6.2. The set holds PENDING =
-16 entries shared by the eight classes. Entries leave the set in two ways:
+16 entries shared by the eight classes. Entries leave the set in three ways:
 
 - carried by a decision of their class as the pushed entry of its PUSH_DEQ,
   when they are the best pending tenant of the class,
+- pushed by a plain PUSH in the decision slot of their class, when they are
+  the oldest pending tenant of the class with the rank of the best one and
+  are older than it,
 - pushed by a plain PUSH in phase 1 of a slot, oldest first, when their class
   is not the class decided in that slot.
 
 Each decision carries the best pending tenant of its class under the
-decision's key: the smallest rank among the eligible entries, or when none is
-eligible, the smallest eligibility key, with ties to the earlier listing.
-The entries left behind cannot beat it, so the engine's answer over the list
-and the carried entry is exact and nothing is compared outside the engine.
+decision's key V_c: the smallest rank among the eligible entries, or when
+none is eligible, the smallest eligibility key, with ties to the earlier
+listing. The entries left behind cannot beat it, so the engine's answer over
+the list and the carried entry is exact and nothing is compared outside the
+engine.
+
+A carried tenant that loses is inserted after every listed tenant of equal
+or smaller rank. It must therefore never be carried ahead of an older
+pending tenant of the same rank, which would be pushed behind it later and
+lose a tie that its earlier listing should win (block specification, section
+6.6). An older tenant of equal rank can only be pending beside the best one
+when it is not eligible and the best one is, or when neither is eligible and
+the older one has the larger eligibility key. In that case the decision slot
+is spent on a plain PUSH of the oldest pending tenant of the class with that
+rank, and the best tenant is carried by a later decision of the class once
+no older tenant of its rank is pending. The slot is counted in
+CNT_DECISION_WAITS. Tenants of different ranks are ordered by rank in the
+class list and need no guard.
 
 6.2 Listing pipeline
 --------------------
@@ -765,8 +782,9 @@ the design is given in the following table.
      - Not built. The sequencer order and the lane interlocks keep every
        tenant read behind the decisions before it.
    * - Class pending set (section 6)
-     - Built and in the top. Every listing enters it, and the carry rule of
-       section 14.2 replaces the best-entry choice.
+     - Built and in the top. Every listing enters it, and each decision
+       carries the best entry of its class with the rank tie guard of
+       section 6.1 (section 14.2).
    * - Refill path (section 3)
      - One refill unit beside the sequencer. The deferral test is made with
        the bound entry (section 14.3). Returning flows are listed by plain
@@ -789,21 +807,22 @@ the design is given in the following table.
 
 Every tenant listed by a refill outcome, a tenant release or a new backlog
 enters the class pending set, one listing per cycle in the order of the
-inputs. A decision of class c carries the offered entry in its PUSH_DEQ only
-when the set holds exactly one entry of c, and issues a DEQ when it holds
-none. While the set holds two or more entries of the class chosen by the
-root, the oldest entry of the set is drained by a plain PUSH first. The rule
-keeps the listing order of rank ties. An entry carried ahead of an older
-entry of its class with the same rank is placed before it in the class list,
-and the older one then loses a tie that its earlier listing should win
-(block specification, section 6.6). The set is also drained while it is full
-and before a command. A drained entry is held in one register until the
-tenant list takes its push, and no decision issues meanwhile.
+inputs. A decision of class c issues a PUSH_DEQ carrying the best pending
+tenant of c under the class key of ``nmt_vtime``, or a DEQ when no tenant of
+c is pending. That key is the decision's key V_c, because a decision issues
+only after the class charge of the decision before has landed. The
+decision waits until the set's results count every listing and the key has
+been steady for the two cycles of the set's pipeline (Normanton-TM Class
+Pending Set, section 4.3).
 
-The design of section 6.1 carries the best entry whatever its age, which has
-the same tie fault once decisions overlap. It needs either a carry that
-never passes an older entry of equal rank, or a listing stamp in the engine's
-tie order.
+When the set flags class c as tied (section 6.1), the slot is spent on a
+plain PUSH of the oldest pending tenant of c with the best tenant's rank and
+counted in CNT_DECISION_WAITS. The set is also drained oldest first while it
+is full and before a command. A drained tenant is held in one register until
+the tenant list takes its push, and no decision issues meanwhile. Pending
+tenants of other classes stay in the set until a decision of their class
+carries them, because the sequencer has no spare tenant-list cycle that a
+plain PUSH would use.
 
 14.3 Bound entry
 ----------------
@@ -826,7 +845,8 @@ room and no decision issues.
 Counter             Pulse
 =================== ==========================================================
 CNT_DECISION_WAITS  Each decision slot in which an input whose visibility
-                    cycle has come is queued or still being applied, and no
+                    cycle has come is queued or still being applied, or a
+                    tied pending tenant is pushed (section 14.2), and no
                     command is due
 CNT_HAZARD_STALLS   Each cycle in which the flow list or the tenant list
                     reports a hazard wait (the release list has no

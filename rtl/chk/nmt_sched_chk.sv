@@ -120,7 +120,7 @@ module nmt_sched_chk
     // Class pending set
     input logic decision_carry,
     input logic carry_valid,
-    input logic carry_alone,
+    input logic carry_tied,
     input logic drain_found,
     input logic drain_hold,
     input logic pending_empty
@@ -146,9 +146,9 @@ module nmt_sched_chk
                    carry_valid)
   else $error("SCHED: decision carries a pending tenant that the set does not offer");
 
-  a_pending_carry_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) take_decision |-> carry_alone)
-  else $error("SCHED: decision with more than one pending tenant of its class");
+  a_pending_carry_untied :
+  assert property (@(posedge clk) disable iff (!rst_n) take_decision |-> !carry_tied)
+  else $error("SCHED: decision carries a tenant past an older pending tenant of equal rank");
 
   a_pending_drain_held :
   assert property (@(posedge clk) disable iff (!rst_n) drain_found |-> !drain_hold &&
@@ -563,7 +563,7 @@ endmodule
 bind nmt_sched nmt_sched_chk u_sched_chk (
     .decision_carry      (decision_carry),
     .carry_valid         (best_valid[root.take_class]),
-    .carry_alone         (pending_class_q[root.take_class] <= 5'(1)),
+    .carry_tied          (best_tied[root.take_class]),
     .drain_found         (drain_found),
     .drain_hold          (drain_hold_q),
     .pending_empty       (pending_empty),

@@ -278,18 +278,21 @@ module nmt_sched
 
   typedef logic [PENDING_LEVEL_W-1:0] pending_level_t;
 
-  logic           listing_room;
-  logic           pending_ready;
-  logic           pending_empty;
-  logic           decision_carry;
-  olist_entry_t   decision_entry;
-  logic           drain_request;
-  logic           drain_hold_q;
-  olist_entry_t   drain_entry_q;
-  class_id_t      drain_class_q;
-  logic           drain_push_ready;
-  logic           listed_last_q;
-  pending_level_t pending_class_q  [CLASSES];
+  logic         listing_room;
+  logic         pending_ready;
+  logic         pending_empty;
+  logic         decision_carry;
+  olist_entry_t decision_entry;
+  logic         drain_request;
+  logic         drain_hold_q;
+  olist_entry_t drain_entry_q;
+  class_id_t    drain_class_q;
+  logic         drain_push_ready;
+  logic         listed_last_q;
+  logic         tie_push;
+  logic         tie_drain;
+  logic         tie_hold_q;
+  logic         key_settled;
 
   // --------------------------------------------------------------------------
   // Refills in flight
@@ -1303,10 +1306,13 @@ module nmt_sched
   key_t                         drain_start;
   key_t                         drain_finish;
   logic           [CLASSES-1:0] best_valid;
+  logic           [CLASSES-1:0] best_tied;
   tenant_id_t                   best_tenant   [CLASSES];
   key_t                         best_start    [CLASSES];
   key_t                         best_finish   [CLASSES];
   key_t                         class_key     [CLASSES];
+  key_t                         class_key_q   [CLASSES];
+  key_t                         class_key_qq  [CLASSES];
 
   for (genvar index = 0; index < CLASSES; index++) begin : g_class_key
     assign class_key[index] = tag_key(vt.class_vtime[index]);
@@ -1341,11 +1347,14 @@ module nmt_sched
       .best_tenant     (best_tenant),
       .best_start      (best_start),
       .best_finish     (best_finish),
+      .best_tied       (best_tied),
       .take_valid      (take_decision && decision_carry),
       .take_class      (root.take_class),
       .drain_valid     (drain_request),
       .drain_any       (1'b1),
       .drain_skip_class(root.take_class),
+      .drain_tie       (tie_drain),
+      .drain_tie_class (root.take_class),
       .drain_found     (drain_found),
       .drain_tenant    (drain_tenant),
       .drain_class     (drain_class),
@@ -1355,52 +1364,52 @@ module nmt_sched
       .level           (pending_level)
   );
 
-  // A decision carries the pending tenant of its class only when it is the
-  // class's one entry. An older entry of the class with an equal rank would
-  // otherwise be pushed behind it, against the listing order of ties, so the
-  // older entries are drained first.
-  assign decision_carry = pending_class_q[root.take_class] != '0;
+  // A decision carries the best pending tenant of its class. When an older
+  // pending tenant of the class has the same rank, the slot goes to a plain
+  // PUSH of that tenant instead, because a carried tenant that loses would be
+  // placed ahead of it in the class list.
+  assign decision_carry = best_valid[root.take_class];
+  assign tie_push = root.take_valid && best_tied[root.take_class];
+  assign tie_drain = !pending_full && !command_valid;
   assign decision_entry = '{
           id: entry_id_t'(best_tenant[root.take_class]),
           rank: best_finish[root.take_class],
           key: best_start[root.take_class]
       };
 
-  // A listing counts for the set's results two cycles on, and a drained
-  // entry is in neither the set nor the list until its push leaves.
-  assign pending_ready = !listed_last_q && !drain_hold_q &&
-      (pending_class_q[root.take_class] <= pending_level_t'(1));
+  // A listing and a class key count for the set's results two cycles on,
+  // and a drained entry is in neither the set nor the list until its push
+  // leaves.
+  assign key_settled = (class_key[root.take_class] == class_key_q[root.take_class]) &&
+      (class_key[root.take_class] == class_key_qq[root.take_class]);
+  assign pending_ready = !listed_last_q && !drain_hold_q && key_settled && !tie_push;
   assign pending_empty = (pending_level == '0) && !drain_hold_q;
 
-  // Drains go oldest first: for a full set, ahead of a command, and while
-  // the class chosen by the root holds more than one entry.
+  // Drains go oldest first for a full set and ahead of a command, and take
+  // the tie of the class chosen by the root otherwise.
   assign drain_request = init_done && !drain_hold_q && !take_decision &&
-      (pending_level != '0) &&
-      (pending_full || command_valid ||
-       (root.take_valid && (pending_class_q[root.take_class] > pending_level_t'(1))));
+      (pending_level != '0) && (pending_full || command_valid || tie_push);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       drain_hold_q  <= 1'b0;
+      tie_hold_q    <= 1'b0;
       listed_last_q <= 1'b0;
-      for (int unsigned index = 0; index < CLASSES; index++) begin
-        pending_class_q[index] <= '0;
-      end
     end else begin
       listed_last_q <= class_listing;
       if (drain_found) begin
         drain_hold_q <= 1'b1;
+        tie_hold_q   <= tie_drain;
       end else if (drain_push_ready) begin
         drain_hold_q <= 1'b0;
-      end
-      for (int unsigned index = 0; index < CLASSES; index++) begin
-        pending_class_q[index] <= pending_class_q[index] +
-            pending_level_t'(class_listing && (listing_class == class_id_t'(index))) -
-            pending_level_t'(take_decision && decision_carry &&
-                             (root.take_class == class_id_t'(index))) -
-            pending_level_t'(drain_found && (drain_class == class_id_t'(index)));
+        tie_hold_q   <= 1'b0;
       end
     end
+  end
+
+  always_ff @(posedge clk) begin
+    class_key_q  <= class_key;
+    class_key_qq <= class_key_q;
   end
 
   always_ff @(posedge clk) begin
@@ -1412,9 +1421,9 @@ module nmt_sched
 
   // Slot counters
   // A decision slot without a decision is counted as held when an input
-  // whose visibility cycle has come is still being applied, and as a
-  // command slot while a command is due or in hand. Slots lost to the
-  // decision before it are in neither count.
+  // whose visibility cycle has come is still being applied or a tie of the
+  // pending set is pushed, and as a command slot while a command is due or
+  // in hand. Slots lost to the decision before it are in neither count.
   logic slot_open;
   logic decision_in_hand;
 
@@ -1425,7 +1434,7 @@ module nmt_sched
 
   assign command_slot = slot_open && !decision_in_hand && (seq_command || command_due);
   assign decision_held = slot_open && !decision_in_hand && !seq_command && !command_due &&
-      (!caught_up || refill_late || seq_job_q || lane_busy);
+      (!caught_up || refill_late || seq_job_q || lane_busy || tie_push || tie_hold_q);
   assign pending_full_slot = init_done && pending_full && drain_found && root.take_valid &&
       evq.grant_room;
 
