@@ -156,23 +156,6 @@ runs in make test and is reported there without failing the run.
        decisions 106 to 141 cycles late), like the other pacing tests. No
        tenant is decided twice within N_REF cycles, and every grant matches
        the model.
-   * - test-top-grant-time
-     - Fails, because the block stops deciding with one tenant still listed.
-       The queue manager offers an event in every cycle, most of them
-       unflagged events that are coalesced. Once the other flows have
-       drained, one flow keeps its last frame to the end of the run, 330,000
-       cycles later, while nearly every event names it, and the model holds
-       its tenant listed with that flow as committed head. On the model build
-       the flow is flow 83 of tenant 27 in class 3, and the last grant is
-       decided in cycle 69,339, after the tenant's flow 81 had its last
-       frame granted in cycle 69,249. No error bit is set and no event is
-       dropped. The same seed passes when the queue manager sends its
-       repeated unflagged events in 0, 20 or 50% of its free cycles
-       (+grant_time_unflagged on the model build), so the hang needs an
-       event in nearly every cycle. The cause has not been found. The
-       grant-time check itself
-       passes: 767 grants leave at most 38 cycles after their decision cycle
-       (18 on average) against the bound of 46 cycles.
    * - test-top-tenant-cmd-slots
      - Fails, because decisions of class 0 stop around each tenant command.
        Each of the 61 commands in its window (reweights and re-rates of

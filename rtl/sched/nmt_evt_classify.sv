@@ -520,11 +520,13 @@ module nmt_evt_classify
   // Raised one cycle ahead for every event that may push a job, so that no
   // decision is issued in a cycle whose event the sequencer has not seen. An
   // unflagged event for a backlogged flow is left out unless the event just
-  // ahead of it names the same flow, because only that event can change it.
+  // ahead of it pushes a job for the same flow, because only that event can
+  // change it. A coalesced event ahead must not raise it, or a stream of
+  // events for one flow would hold every decision.
   logic job_arriving_q;
 
   assign fetch_coalesced = !fetch_event_q.flags[EVT_FLAG_POST_GRANT] && fetch_added &&
-      fetch_state.backlog && !(check_valid_q && check_flow == fetch_flow);
+      fetch_state.backlog && !(job_push && check_flow == fetch_flow);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
