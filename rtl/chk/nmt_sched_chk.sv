@@ -631,7 +631,7 @@ bind nmt_sched nmt_sched_chk u_sched_chk (
     .refill_port_wait    (refill_port_wait),
     .refill_key_request  (refill_vt_valid && refill_vt_ready && refill_vt_wait),
     .refill_key_answer   (vt.rsp_valid && (vt.rsp_ctx == CTX_W'(CTX_REFILL))),
-    .refill_list_request (refill_list_valid && refill_list_ready && refill_list_op == OL_DEQ),
+    .refill_list_request (refill_list_valid && refill_list_ready),
     .refill_list_answer  (flows.rsp_valid && (flows.rsp_op == OL_DEQ) && (flows.rsp_tag == '0)),
     .refill_bound_won    (flows.rsp_bound),
     .state               (state_q),

@@ -330,9 +330,7 @@ module nmt_sched
   logic            refill_vt_wait;
   logic            refill_list_valid;
   logic            refill_list_ready;
-  olist_op_e       refill_list_op;
   tenant_id_t      refill_list_parent;
-  olist_entry_t    refill_list_entry;
   key_t            refill_list_key;
   logic            refill_bound_valid;
   olist_entry_t    refill_bound;
@@ -404,15 +402,13 @@ module nmt_sched
       .vt_rsp_start_key   (vt.rsp_start_key),
       .list_req_valid     (refill_list_valid),
       .list_req_ready     (refill_list_ready),
-      .list_req_op        (refill_list_op),
       .list_req_parent    (refill_list_parent),
-      .list_req_entry     (refill_list_entry),
       .list_req_key       (refill_list_key),
       .list_bound_valid   (refill_bound_valid),
       .list_bound         (refill_bound),
       .list_rsp_valid     (flows.rsp_valid && (flows.rsp_op == OL_DEQ) && (flows.rsp_tag == '0)),
       .list_rsp_status    (flows.rsp_status),
-      .list_rsp_entry     (flows.rsp_entry),
+      .list_rsp_id        (flows.rsp_entry.id),
       .list_rsp_key       (flows.rsp_key),
       .list_rsp_bound     (flows.rsp_bound),
       .flow_rd_valid      (refill_rd_valid),
@@ -963,9 +959,7 @@ module nmt_sched
       .phase_0            (phase_0),
       .phase_1            (phase_1),
       .record_q           (record_q),
-      .refill_list_entry  (refill_list_entry),
       .refill_list_key    (refill_list_key),
-      .refill_list_op     (refill_list_op),
       .refill_list_parent (refill_list_parent),
       .refill_bound_valid (refill_bound_valid),
       .refill_bound       (refill_bound),

@@ -70,15 +70,13 @@ module nmt_sched_refill
     // Flow list
     output logic          list_req_valid,
     input  logic          list_req_ready,
-    output olist_op_e     list_req_op,
     output tenant_id_t    list_req_parent,
-    output olist_entry_t  list_req_entry,
     output key_t          list_req_key,
     output logic          list_bound_valid,
     output olist_entry_t  list_bound,
     input  logic          list_rsp_valid,
     input  olist_status_e list_rsp_status,
-    input  olist_entry_t  list_rsp_entry,
+    input  entry_id_t     list_rsp_id,
     input  key_t          list_rsp_key,
     input  logic          list_rsp_bound,
 
@@ -279,7 +277,7 @@ module nmt_sched_refill
 
   refill_state_e  state_q;
   key_t           vtime_key;
-  olist_entry_t   found_q;
+  flow_id_t       found_q;
   key_t           clamp_key_q;
   refill_result_t result_q;
   flow_status_t   status_q;
@@ -340,9 +338,7 @@ module nmt_sched_refill
 
   always_comb begin
     list_req_valid  = 1'b0;
-    list_req_op     = OL_DEQ;
     list_req_parent = entry_q[head_q].tenant;
-    list_req_entry  = found_q;
     list_req_key    = vtime_key;
     if (state_q == RF_DEQ) begin
       list_req_valid = key_valid_q[head_q] &&
@@ -351,9 +347,9 @@ module nmt_sched_refill
   end
 
   assign flow_rd_valid = state_q == RF_READ;
-  assign flow_rd_flow  = flow_id_t'(found_q.id);
+  assign flow_rd_flow  = found_q;
   assign flow_wr_valid = state_q == RF_HEAD;
-  assign flow_wr_flow  = flow_id_t'(found_q.id);
+  assign flow_wr_flow  = found_q;
 
   always_comb begin
     flow_wr_status       = status_q;
@@ -457,14 +453,14 @@ module nmt_sched_refill
     end
 
     if (state_q == RF_ANSWER && list_rsp_valid) begin
-      found_q     <= list_rsp_entry;
+      found_q     <= flow_id_t'(list_rsp_id);
       clamp_key_q <= list_rsp_key;
       if (deferral) begin
         result_q.deferred <= 1'b1;
         result_q.flow     <= entry_q[head_q].head_flow;
       end else if (list_rsp_status == OLS_OK) begin
         result_q.head_valid <= 1'b1;
-        result_q.flow       <= flow_id_t'(list_rsp_entry.id);
+        result_q.flow       <= flow_id_t'(list_rsp_id);
       end
     end
 

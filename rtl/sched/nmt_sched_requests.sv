@@ -49,9 +49,7 @@ module nmt_sched_requests
     /* verilator lint_off UNUSEDSIGNAL */
     input tenant_rec_t                record_q,
     /* verilator lint_on UNUSEDSIGNAL */
-    input olist_entry_t               refill_list_entry,
     input key_t                       refill_list_key,
-    input olist_op_e                  refill_list_op,
     input tenant_id_t                 refill_list_parent,
     input logic                       refill_bound_valid,
     input olist_entry_t               refill_bound,
@@ -514,9 +512,9 @@ module nmt_sched_requests
     end
     if (!seq_list_valid && !lane_flows_valid && refill_list_valid) begin
       flows.dec_valid       = 1'b1;
-      flows.dec_op          = refill_list_op;
+      flows.dec_op          = OL_DEQ;
       flows.dec_parent      = refill_list_parent;
-      flows.dec_entry       = refill_list_entry;
+      flows.dec_entry       = '0;
       flows.dec_key         = refill_list_key;
       flows.dec_bound_valid = refill_bound_valid;
       flows.dec_bound       = refill_bound;
