@@ -28,7 +28,7 @@ The unit is a two-stage pipeline over the entries:
 - Compare. The keys of each new listing are compared with those of every
   entry held and of the other new listings, and the S of every entry is
   compared with the key of its class, selected by the class held in the
-  entry. The order of two entries by F and listing order, and by S and
+  entry. The order of two entries by F and listing order, and by S, F and
   listing order, does not change while both are held, so it is computed
   once, when the later entry is listed, and kept in two order matrices
   beside an age matrix. Only eligibility is recomputed every cycle.
@@ -112,8 +112,11 @@ listed in t - 2 or earlier and not taken or drained before t, under the key
 K_c given on ``class_key[c]`` in t - 2. An entry is eligible when its S
 precedes or equals K_c. The best entry is the eligible entry with the
 smallest F, or, when no entry of the class is eligible, the entry with the
-smallest S. Equal keys go to the earlier listing. The entries left behind
-cannot beat the best entry under the same key.
+smallest S and, among equal S, the smallest F. Equal keys go to the earlier
+listing. The entries left behind cannot beat the best entry under the same
+key. The rank breaks ties of S because the engine clamps the decision's key
+up to the carried S when nothing is eligible, which makes every pending
+entry of that S eligible together with the carried one.
 
 4.2 Rank ties
 -------------
@@ -220,8 +223,9 @@ test-pending-directed    Scripted cases with written expectations (equal
                          section 4.2: one entry eligible and one not in
                          both orders of age, neither eligible in both
                          orders, both eligible, different ranks, and three
-                         of one rank in one cycle), then random phases of
-                         the same kinds and one class taken in every slot
+                         of one rank in one cycle), neither eligible with one
+                         S and two ranks, then random phases of the same
+                         kinds and one class taken in every slot
 ======================== =====================================================
 
 The unit has not been synthesized or timed.

@@ -353,8 +353,11 @@ head length and w_t^-1, and the keys of section 6.2. The set holds PENDING =
 
 Each decision carries the best pending tenant of its class under the
 decision's key V_c: the smallest rank among the eligible entries, or when
-none is eligible, the smallest eligibility key, with ties to the earlier
-listing. The entries left behind cannot beat it, so the engine's answer over
+none is eligible, the smallest eligibility key and among equal keys the
+smallest rank, with ties to the earlier listing. The rank breaks ties of the
+eligibility key because the engine then clamps its key up to the carried
+entry's key, which makes every pending entry with that key eligible. The
+entries left behind cannot beat the carried one, so the engine's answer over
 the list and the carried entry is exact and nothing is compared outside the
 engine.
 

@@ -155,7 +155,9 @@ module nmt_sched_pending_tb;
           best_eligible = 1'b1;
         end else if (eligible && best_eligible && model_lt(model[i].finish, model[best].finish)) begin
           best = i;
-        end else if (!eligible && !best_eligible && model_lt(model[i].start, model[best].start)) begin
+        end else if (!eligible && !best_eligible && (model_lt(model[i].start, model[best].start) ||
+                     (model[i].start == model[best].start &&
+                      model_lt(model[i].finish, model[best].finish)))) begin
           best = i;
         end
       end
@@ -630,6 +632,25 @@ module nmt_sched_pending_tb;
 
     // Older not eligible with a smaller rank: no guard across ranks
     tie_case(30, reference + 3000, 31, reference + 500, reference + 8000, 1, 31, 1'b0);
+
+    // Neither eligible with one S: the smaller rank goes first, because the
+    // engine's clamp makes both eligible
+    begin_step();
+    list_on(0, 35, 5, reference + 3000, reference + 9600);
+    end_step();
+    begin_step();
+    list_on(0, 36, 5, reference + 3000, reference + 9500);
+    end_step();
+    idle_steps(1);
+    to_even_cycle();
+    expect_best(5, 36);
+    expect_tied(5, 1'b0);
+    take_of(5);
+    end_step();
+    to_even_cycle();
+    expect_best(5, 35);
+    take_of(5);
+    end_step();
 
     // Three of one rank on the ports of one cycle, the last one eligible:
     // both older entries are pushed, oldest first, before the best is carried

@@ -167,7 +167,9 @@ module nmt_sched_pending
   // Compare stage
   // --------------------------------------------------------------------------
   // A new listing is placed after every held entry and after the listings on
-  // the ports before it, so only a strictly smaller key puts it first.
+  // the ports before it, so only a strictly smaller key puts it first. Equal
+  // S are ordered by F, because the engine clamps its key up to the carried
+  // S, and every pending entry of that S becomes eligible with it.
   logic [ PENDING-1:0] new_finish_first [LISTINGS];
   logic [ PENDING-1:0] new_start_first  [LISTINGS];
   logic [LISTINGS-1:0] pair_finish_first[LISTINGS];
@@ -182,17 +184,20 @@ module nmt_sched_pending
       new_eligible[n] = key_le(list_start[n], class_key[list_class[n]]);
       for (int j = 0; j < PENDING; j++) begin
         new_finish_first[n][j] = key_lt(list_finish[n], entry_finish[j]);
-        new_start_first[n][j]  = key_lt(list_start[n], entry_start[j]);
+        new_start_first[n][j] = key_lt(list_start[n], entry_start[j]) ||
+            ((list_start[n] == entry_start[j]) && key_lt(list_finish[n], entry_finish[j]));
         new_finish_equal[n][j] = list_finish[n] == entry_finish[j];
       end
       for (int m = 0; m < LISTINGS; m++) begin
         pair_finish_equal[n][m] = list_finish[n] == list_finish[m];
         if (n < m) begin
           pair_finish_first[n][m] = key_le(list_finish[n], list_finish[m]);
-          pair_start_first[n][m]  = key_le(list_start[n], list_start[m]);
+          pair_start_first[n][m] = key_lt(list_start[n], list_start[m]) ||
+              ((list_start[n] == list_start[m]) && key_le(list_finish[n], list_finish[m]));
         end else begin
           pair_finish_first[n][m] = key_lt(list_finish[n], list_finish[m]);
-          pair_start_first[n][m]  = key_lt(list_start[n], list_start[m]);
+          pair_start_first[n][m] = key_lt(list_start[n], list_start[m]) ||
+              ((list_start[n] == list_start[m]) && key_lt(list_finish[n], list_finish[m]));
         end
       end
     end
