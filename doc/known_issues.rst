@@ -32,11 +32,11 @@ runs in make test and is reported there without failing the run.
        class pending set was used),
        against one grant per slot. make rate-top-model, the uniform variant
        with the engine model (answers after 16 cycles) in place of the list
-       engines, measures 0.0226 (0.0229 before), so the rate is set by the
-       scheduler's wait for each answer and not by the engines' issue rate.
-       The decision pipeline of architecture section 4.4 is not otherwise
-       built: decisions do not overlap, and the class PUSH_DEQ carries a
-       pending tenant only when it is the one pending tenant of its class.
+       engines, measures 0.0246 (0.0226 when the class PUSH_DEQ carried a
+       pending tenant only as the one pending tenant of its class), so the
+       rate is set by the scheduler's wait for each answer and not by the
+       engines' issue rate. The decision pipeline of architecture section
+       4.4 is not otherwise built: decisions do not overlap.
        The sequencer's cycle profile
        (+sched_profile on make rate-top-uniform), measured before the pending
        set was used, gave 88.1 cycles a grant:
@@ -128,16 +128,16 @@ runs in make test and is reported there without failing the run.
    * - test-top-one-per-slot
      - Fails, because decisions do not issue at one per slot yet. On the
        model build (the reduced top with the behavioural engine model) the
-       class variant, 64 backlogged tenants in class 0, issues 228 decisions
-       in 10,031 slots (0.0227 per slot) and the spread variant, the same
-       tenants over classes 0 to 3, 227 (0.0226 per slot, every one of class
-       0). That leaves about 9,800 slots of each window without a decision,
-       and none is explained. Those figures were taken before the counter
-       registers existed. CNT_DECISION_WAITS, CNT_PENDING_FULL and
-       CNT_COMMAND_SLOTS are now in the register map, but the sequencer
-       does not drive them (they read zero), so no slot is explained.
-       test-top-one-per-slot-reduced gives 0.0253 per slot for the class
-       variant on the engine RTL, whose answers come sooner than the model's.
+       class variant, 64 backlogged tenants in class 0, issues 246 decisions
+       in 10,031 slots (0.0245 per slot) and the spread variant, the same
+       tenants over classes 0 to 3, also 246 (0.0245 per slot, every one of
+       class 0). Of the 9,785 slots of each window without a decision, the
+       counters explain 5,705 and 5,695 (Normanton-TM Scheduler Design,
+       section 14.4). The rest are slots in which the decision before is
+       still in hand.
+       test-top-one-per-slot-reduced gave 0.0253 per slot for the class
+       variant on the engine RTL, whose answers come sooner than the model's,
+       before the best-entry carry.
        Every grant matches the model.
    * - Engine model latency and ready
      - The model build runs its engine model with answers 16 cycles after

@@ -887,11 +887,13 @@ the sequencer's order does not allow it for either kind of command:
 14.6 Rate
 ---------
 
-make rate-top-model measures 0.0226 grants per slot against one grant per
-slot, with CNT_DECISION_WAITS at 4,471 and CNT_COMMAND_SLOTS at 836 of the
-10,000 slots of its window. make rate-top measures 0.0258, 0.0268 and 0.0254
-grants per slot in its uniform, one-tenant and weight-dominant variants. make test-top-one-per-slot measures 0.0223
-and 0.0225 decisions per slot in its class and spread variants, with 5,334
-of 9,807 and 5,308 of 9,805 slots without a decision explained by the
-counters, so the test still fails. The release timing and the
+make rate-top-model measures 0.0246 grants per slot against one grant per
+slot, with CNT_DECISION_WAITS at 4,957 and CNT_COMMAND_SLOTS at 753 of the
+10,000 slots of its window (0.0226 with the carry of a class's only pending
+tenant). make rate-top measured 0.0258, 0.0268 and 0.0254 grants per slot in
+its uniform, one-tenant and weight-dominant variants before the best-entry
+carry, and has not been run since. make test-top-one-per-slot measures
+0.0245 decisions per slot in both its class and spread variants, with 5,705
+and 5,695 of the 9,785 slots without a decision explained by the counters,
+so the test still fails. The release timing and the
 other figures are given in Normanton-TM Known Issues, section 1.
