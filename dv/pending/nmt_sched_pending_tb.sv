@@ -601,7 +601,11 @@ module nmt_sched_pending_tb;
     end
     end_step();
     to_even_cycle();
-    expect_best(5, (best == first) ? second : best);
+    if (tied) begin
+      expect_best(5, best);
+    end else begin
+      expect_best(5, (best == first) ? second : first);
+    end
     expect_tied(5, 1'b0);
     take_of(5);
     end_step();
