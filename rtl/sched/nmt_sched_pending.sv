@@ -270,6 +270,7 @@ module nmt_sched_pending
   logic [PENDING-1:0] wins;
   logic [PENDING-1:0] first_any;
   logic [PENDING-1:0] rank_lead;
+  logic [PENDING-1:0] tie_lead;
   logic [PENDING-1:0] best_onehot_next [CLASSES];
   logic [PENDING-1:0] tie_onehot_next  [CLASSES];
   logic [PENDING-1:0] oldest_other_next[CLASSES];
@@ -303,28 +304,25 @@ module nmt_sched_pending
       end
     end
 
-    for (int c = 0; c < CLASSES; c++) begin
-      for (int i = 0; i < PENDING; i++) begin
-        best_onehot_next[c][i]  = wins[i] && (entry_class[i] == class_id_t'(c));
-        oldest_other_next[c][i] = live[i] && (entry_class[i] != class_id_t'(c));
-      end
-    end
-
     // Rank tie guard
     // A carried entry that loses is pushed after every listed entry of its
     // rank, so it must not pass an older pending entry of the same rank. The
     // oldest entry of the best entry's rank is offered for a plain PUSH.
+    for (int i = 0; i < PENDING; i++) begin
+      tie_lead[i] = 1'b0;
+      for (int j = 0; j < PENDING; j++) begin
+        if (j != i) begin
+          tie_lead[i] = tie_lead[i] || (wins[j] && same_class[i][j] && finish_equal[i][j]);
+        end
+      end
+      tie_lead[i] = tie_lead[i] && rank_lead[i];
+    end
+
     for (int c = 0; c < CLASSES; c++) begin
       for (int i = 0; i < PENDING; i++) begin
-        tie_onehot_next[c][i] = 1'b0;
-        for (int j = 0; j < PENDING; j++) begin
-          if (j != i) begin
-            tie_onehot_next[c][i] = tie_onehot_next[c][i] ||
-                (best_onehot_next[c][j] && finish_equal[i][j]);
-          end
-        end
-        tie_onehot_next[c][i] = tie_onehot_next[c][i] && rank_lead[i] &&
-            (entry_class[i] == class_id_t'(c));
+        best_onehot_next[c][i]  = wins[i] && (entry_class[i] == class_id_t'(c));
+        tie_onehot_next[c][i]   = tie_lead[i] && (entry_class[i] == class_id_t'(c));
+        oldest_other_next[c][i] = live[i] && (entry_class[i] != class_id_t'(c));
         for (int j = 0; j < PENDING; j++) begin
           if (j != i) begin
             oldest_other_next[c][i] = oldest_other_next[c][i] &&
