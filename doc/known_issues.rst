@@ -32,11 +32,11 @@ runs in make test and is reported there without failing the run.
        class pending set was used),
        against one grant per slot. make rate-top-model, the uniform variant
        with the engine model (answers after 16 cycles) in place of the list
-       engines, measures 0.0226 (0.0229 before), so the rate is set by the
-       scheduler's wait for each answer and not by the engines' issue rate.
-       The decision pipeline of architecture section 4.4 is not otherwise
-       built: decisions do not overlap, and the class PUSH_DEQ carries a
-       pending tenant only when it is the one pending tenant of its class.
+       engines, measures 0.0246 (0.0226 when the class PUSH_DEQ carried a
+       pending tenant only as the one pending tenant of its class), so the
+       rate is set by the scheduler's wait for each answer and not by the
+       engines' issue rate. The decision pipeline of architecture section
+       4.4 is not otherwise built: decisions do not overlap.
        The sequencer's cycle profile
        (+sched_profile on make rate-top-uniform), measured before the pending
        set was used, gave 88.1 cycles a grant:
@@ -79,17 +79,13 @@ runs in make test and is reported there without failing the run.
        issues one request at a time. The three-port tag unit has not been
        synthesized (make synth-unit-vtime not run).
    * - Class pending set carry rule
-     - Every listing enters nmt_sched_pending, but a class decision carries
-       a pending tenant in its PUSH_DEQ only when the set holds exactly one
-       tenant of that class. With two or more, the oldest is drained by a
-       plain PUSH first, which costs a tenant-list operation. Carrying the
-       best pending tenant whatever its age, as the architecture gives it,
-       breaks rank ties: a carried tenant that loses is placed ahead of an
-       older pending tenant of equal rank, which then loses a tie that its
-       earlier listing should win (block specification, section 6.6). The
-       architecture needs a carry that never passes an older tenant of equal
-       rank, or a listing stamp in the engine's tie order (Normanton-TM
-       Scheduler Design, section 14.2). The set has not been synthesized or
+     - Built. Each class decision carries the best pending tenant of its
+       class under its key, and a decision slot whose best tenant has an
+       older pending tenant of the same rank is spent on a plain PUSH of
+       that tenant first, counted in CNT_DECISION_WAITS (Normanton-TM
+       Scheduler Design, sections 6.1 and 14.2). Pending tenants of other
+       classes are not pushed in phase 1 of the slot, because the sequencer
+       has no spare tenant-list cycle. The set has not been synthesized or
        timed.
    * - Shared port order
      - The sequencer takes the tenant table, the tag unit, the shaper, the
@@ -132,16 +128,16 @@ runs in make test and is reported there without failing the run.
    * - test-top-one-per-slot
      - Fails, because decisions do not issue at one per slot yet. On the
        model build (the reduced top with the behavioural engine model) the
-       class variant, 64 backlogged tenants in class 0, issues 228 decisions
-       in 10,031 slots (0.0227 per slot) and the spread variant, the same
-       tenants over classes 0 to 3, 227 (0.0226 per slot, every one of class
-       0). That leaves about 9,800 slots of each window without a decision,
-       and none is explained. Those figures were taken before the counter
-       registers existed. CNT_DECISION_WAITS, CNT_PENDING_FULL and
-       CNT_COMMAND_SLOTS are now in the register map, but the sequencer
-       does not drive them (they read zero), so no slot is explained.
-       test-top-one-per-slot-reduced gives 0.0253 per slot for the class
-       variant on the engine RTL, whose answers come sooner than the model's.
+       class variant, 64 backlogged tenants in class 0, issues 246 decisions
+       in 10,031 slots (0.0245 per slot) and the spread variant, the same
+       tenants over classes 0 to 3, also 246 (0.0245 per slot, every one of
+       class 0). Of the 9,785 slots of each window without a decision, the
+       counters explain 5,705 and 5,695 (Normanton-TM Scheduler Design,
+       section 14.4). The rest are slots in which the decision before is
+       still in hand.
+       test-top-one-per-slot-reduced gave 0.0253 per slot for the class
+       variant on the engine RTL, whose answers come sooner than the model's,
+       before the best-entry carry.
        Every grant matches the model.
    * - Engine model latency and ready
      - The model build runs its engine model with answers 16 cycles after
@@ -160,34 +156,6 @@ runs in make test and is reported there without failing the run.
        decisions 106 to 141 cycles late), like the other pacing tests. No
        tenant is decided twice within N_REF cycles, and every grant matches
        the model.
-   * - test-top-grant-time
-     - Fails, because the block stops deciding with one tenant still listed.
-       The queue manager offers an event in every cycle, most of them
-       unflagged events that are coalesced. Once the other flows have
-       drained, one flow keeps its last frame to the end of the run, 330,000
-       cycles later, while nearly every event names it, and the model holds
-       its tenant listed with that flow as committed head. On the model build
-       the flow is flow 83 of tenant 27 in class 3, and the last grant is
-       decided in cycle 69,339, after the tenant's flow 81 had its last
-       frame granted in cycle 69,249. No error bit is set and no event is
-       dropped. The same seed passes when the queue manager sends its
-       repeated unflagged events in 0, 20 or 50% of its free cycles
-       (+grant_time_unflagged on the model build), so the hang needs an
-       event in nearly every cycle. The cause has not been found. The
-       grant-time check itself
-       passes: 767 grants leave at most 38 cycles after their decision cycle
-       (18 on average) against the bound of 46 cycles.
-   * - test-top-busy-events
-     - Fails, because the block issues no decision while a new event
-       becomes visible in every cycle. With one tenant, one flow and one
-       frame, and a repeated unflagged event for that flow offered in every
-       free cycle, the flow is never granted in 20,000 cycles. Every event is
-       accepted and coalesced, no error is set, and CNT_DECISION_WAITS rises
-       by one in every slot (9,989 on the model build), while the model holds
-       the flow as committed head of a listed tenant. With the repeated
-       events in 99% of free cycles the frame is granted. test-top-grant-time
-       reaches the same state once all flows but one have drained, because
-       the queue manager then names that flow in every cycle.
    * - test-top-tenant-cmd-slots
      - Fails, because decisions of class 0 stop around each tenant command.
        Each of the 61 commands in its window (reweights and re-rates of
