@@ -59,7 +59,7 @@ runs in make test and is reported there without failing the run.
        driven by the sequencer as the Normanton-TM Scheduler Design, section
        14.4, gives them, counting decision slots rather than held cycles.
        Slots in which the decision before is still in hand are in none of
-       them, so test-top-one-per-slot finds about 4,500 of its 9,800 empty
+       them, so test-top-one-per-slot finds about 4,080 of its 9,785 empty
        slots unexplained. CNT_HAZARD_STALLS counts
        the flow and tenant lists once a cycle and not the release list, whose
        interface has no hazard-stall output, while CNT_BANK_STALLS adds the
@@ -147,6 +147,31 @@ runs in make test and is reported there without failing the run.
        decision's length arrives later than N_VIS - 2 cycles after the
        decision, and the scheduler checker fails because the tenant list does
        not take a class request in its decision cycle.
+   * - Engine model maintenance share
+     - The behavioural engine model of the model build never accepts a
+       maintenance request while a decision request is offered, so it does
+       not give the maintenance port its share of the Normanton-TM
+       Ordered-List Engine specification, section 3.2. The engine unit
+       testbench built with the model in place of the engine reports 11,997
+       share errors with both ports busy on two parents. Top-level runs on
+       the model build therefore see no PUSH or EXTRACT accepted while
+       decisions are offered back to back.
+   * - Tests not yet written
+     - No directed engine test aims at a PUSH_DEQ whose entry goes into a
+       full sublist directly before the winner's sublist (the one-pass tail
+       move), with the entry last and with the winner's sublist full. The
+       random and rate streams reach it only by chance. No passing
+       top-level test flushes a tenant and then reuses its flows in another
+       tenant before flushing it again, so the flush walk's links after a
+       flush are checked only by the unit test test-sched-flush-walk.
+   * - Starvation tests and decision rate
+     - test-top-errors (starvation bit), test-top-starvation and
+       test-top-alarm-class-change starve class 1 with a flood of four
+       class-0 tenants. The flood holds class 0 busy only while decisions are
+       far apart. A scheduler that decides every slot serves class 1 between
+       the flood tenants' refills, as the block specification allows (section
+       6.13), and the alarm then never rises, so these tests need a flood of
+       at least N_REF / 2 class-0 tenants before the decision rate rises.
    * - test-top-pending-twice
      - Fails because its case is not reached. With decisions about 88 cycles
        apart, none of the 32 event activations and none of the 32 release
@@ -423,22 +448,28 @@ runs in make test and is reported there without failing the run.
    * - Formal proofs outside CI
      - make formal proves the list engine's results, loss, order and
        progress at depths 32 and 35 (bounded) and the pool's conservation
-       (unbounded), and takes about 19 minutes of CPU time, so it runs
-       outside CI. On the present engine formal-pool passes, and
-       formal-olist-dec and formal-olist reach their 1,800-second limit and
-       count as failed. formal-olist-dec had found no counterexample through
-       step 31 of 35, and formal-olist none through step 29 of 32, while the
-       machine's load average stood between 15 and 24 on eight cores. Those
-       runs were made on the engine before the forwarded target row, the
-       one-hot bank select of the rows and the new minimum-tree group sizes,
-       and make formal has not been run since they were added. The
-       bounded proofs last passed on the engine with PUSH_DEQ in one pass,
-       and formal-olist also on the engine with the eight-way minimum trees.
-       Its SVA run on a random stream (formal-sim) is in make test. The bounded depths check most same-parent request pairs only
-       up to the first response, and reach no full parent, split or merge
-       (Normanton-TM Test Plan, section 11.3). formal-sim-push-early shows
-       that the engine loses an id pushed again before its removal's
-       response, which the engine specification forbids callers to do.
+       (unbounded), and runs outside CI. On the engine with the forwarded
+       target row, the one-hot bank select of the rows and the new
+       minimum-tree group sizes (before the one-pass tail move of section 7.1
+       of the engine specification), formal-pool passes in 377 seconds and
+       both bounded proofs are undecided, so they count as failed.
+       formal-olist-dec reached its 1,800-second limit with no
+       counterexample through step 31 of 35. Run again with FORMAL_TIMEOUT
+       set to 5,400 seconds, beside formal-olist, it had found no
+       counterexample through step 32 of 35 after 1,953 seconds, and
+       formal-olist none through step 29 of 32 after 1,954 seconds, and both
+       were stopped after about 3,000 seconds. Each step took longer than
+       the one before (433 seconds for step 32), and the machine's load
+       average stood near 22 on eight cores. make formal has not been run
+       on the engine with the one-pass tail move. The bounded proofs last
+       passed on the engine with PUSH_DEQ in one pass, and formal-olist also
+       on the engine with the eight-way minimum trees. Their SVA run on a
+       random stream (formal-sim) is in make test. The bounded depths check
+       most same-parent request pairs only up to the first response, and
+       reach no full parent, split or merge (Normanton-TM Test Plan, section
+       11.3). formal-sim-push-early shows that the engine loses an id pushed
+       again before its removal's response, which the engine specification
+       forbids callers to do.
    * - Coverage
      - Missed, and outside CI. make coverage measures 94.9% of lines and
        88.5% of branches against 90%. Of the 174 branches missed, 137 are

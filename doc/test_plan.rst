@@ -214,6 +214,12 @@ test-olist-deq-entry                    Random traffic at ``ENTRIES`` = ``SLOTS`
                                         original's, on the decision port with both options
                                         and on the maintenance port
 test-olist-deq-entry-reduced            The same at the shipped sublist size
+test-olist-one-sublist                  Random traffic on parents that never fill a sublist,
+                                        with descriptor rows in RAM. Results against the
+                                        model, and no operation may wait for a bank
+test-olist-one-sublist-flops            The same with descriptor rows in flops
+test-olist-fwd-narrow-alternate         The alternating stream at ``ENTRIES`` = 4, which
+                                        reaches the one-pass tail move
 rate-olist                              Operations per cycle, each with its perf_hazard_stall,
                                         perf_bank_stall and perf_replay counts, for one
                                         parent under the alternating mixed-weight stream,
@@ -291,6 +297,11 @@ test-release-tenant        64 tenants due in one ns (model)
 test-release-wrap          Keys on both sides of the 24-bit wrap while the time
                            base crosses it (model)
 test-release-reset         Two resets in mid-traffic (model)
+test-release-front-slew    The release list's time when cycles arrive in jumps
+                           and the increment in force differs from the one
+                           they ran at (front unit alone)
+test-sched-flush-walk      The flush walk against flow-table and list models
+                           (walk unit alone)
 ``test-release-full-*``    Tenant burst, group burst and random traffic at the
                            full size (model)
 ``test-release-engine-*``  Random, wrap, reset, group burst and tenant burst
