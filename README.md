@@ -28,7 +28,8 @@ but slow: the scheduler applies commands, refill outcomes and decisions in
 logical order, with events and refills in units beside it, and the list
 engine runs the first steps of its forwarding pipeline. The real-time
 scheduler that replaces the sequencer is specified cycle by cycle in
-`doc/scheduler.rst` and is not built yet, apart from its class pending set.
+`doc/scheduler.rst` and is not built yet, apart from its class pending set
+and the bound-entry deferral test.
 `doc/known_issues.rst` lists every feature not yet built, every failing test
 and every missed target.
 
@@ -36,9 +37,9 @@ and every missed target.
 |---|---|
 | nmt_evt | Built, in the top; events checked and coalesced in their visibility cycle |
 | nmt_sched | Built, in the top; logical-order sequencer with an event lane and a refill unit beside it (the real-time paths of the scheduler design are not built) |
-| nmt_sched_pending | Class pending set, in the top; a decision carries its tenant when it is the only one of its class |
+| nmt_sched_pending | Class pending set, in the top; each class decision carries the best pending tenant of its class, and gives its slot to a plain push of an older pending tenant of equal rank |
 | nmt_ctl | Built, in the top; every command has its effect (in the scheduler's command job, and for a flow moved in service or waiting at its post-grant event or release in the event lane) |
-| nmt_olist, nmt_pool | Built, in the top as flow and tenant lists and in the release list, own testbench against a C sorted-list model and SymbiYosys proofs at small sizes; held descriptors and dirty sublists with one compare lane, PUSH_DEQ in one pass, row encode and edit in one stage, bound entry, EXTRACT option by a second issue |
+| nmt_olist, nmt_pool | Built, in the top as flow and tenant lists and in the release list, own testbench against a C sorted-list model and SymbiYosys proofs at small sizes; held descriptors and dirty sublists with one compare lane, PUSH_DEQ in one pass (also when the pushed entry fills the sublist before the winner's), row encode and edit in one stage, bound entry, EXTRACT option by a second issue |
 | nmt_release | Built, in the top, own testbench |
 | nmt_csr, nmt_root, nmt_flowtab | Built, in the top, unit tests |
 | nmt_vtime, nmt_shaper | Built with several request ports, one used in the top, unit tests |
@@ -75,20 +76,20 @@ slot for the block.
 |---|---|---|
 | Block grants per slot, 4,096 flows over 64 tenants, a class-0 tenant re-keyed every 1,000 cycles | `make rate-top` | 0.0258 uniform, 0.0268 one tenant, 0.0254 dominant, target 1.0 missed |
 | Block grants per slot, a quarter of the flows paced | `make rate-top-paced` | 0.0239, target 1.0 missed |
-| Block grants per slot, 4,096 flows over 64 tenants, list engines replaced by the engine model | `make rate-top-model` | 0.0226, target 1.0 missed |
-| Decisions per slot, 64 backlogged tenants in class 0, or over classes 0 to 3, engine model | `make test-top-one-per-slot` | 0.0223 and 0.0225, about 9,800 of 10,031 slots without a decision, about 5,300 of them explained by the counters, target 1.0 missed |
+| Block grants per slot, 4,096 flows over 64 tenants, list engines replaced by the engine model | `make rate-top-model` | 0.0246, target 1.0 missed |
+| Decisions per slot, 64 backlogged tenants in class 0, or over classes 0 to 3, engine model | `make test-top-one-per-slot` | 0.0245 in both variants, 9,785 of 10,031 slots without a decision, 5,705 and 5,695 of them explained by the counters, target 1.0 missed |
 | Block grants in a window of coalesced events, 64 flows | `make rate-evt-coalesced` | 122 grants, evt_ready never low |
 | List-engine operations per cycle, one parent, mixed weights | `make rate-olist` | 0.056 (0.085 with the testbench's hold-back of ids in flight switched off), target 0.5 missed |
 | List-engine operations per cycle, one parent, clamp-heavy | `make rate-olist` | 0.091, target 0.5 missed |
 | List-engine operations per cycle, 64 parents | `make rate-olist` | 0.791, target 1.0 missed |
-| List-engine and pool proofs at small sizes | `make formal` | Pool conservation unbounded passes; the bounded list proofs (32 and 35 steps) reached their 1,800-second limit on the present engine under load and count as failed (outside CI) |
+| List-engine and pool proofs at small sizes | `make formal` | Pool conservation unbounded passes; the bounded list proofs (32 and 35 steps) were undecided after about 3,000 seconds under load, on the engine before its one-pass tail move, and count as failed (outside CI) |
 | Line and branch coverage of the RTL, reduced build | `make coverage` | 94.9% of lines, 88.5% of branches, target 90% missed (outside CI) |
 | Reduced flow-list engine after synthesis | `make synth-unit-olist` | Did not finish on the present engine (stopped after 109 minutes); 525,297 cells before the held descriptors, target 250,000 cells missed |
 | Release list without its engine (64 tenants), slow corner after synthesis | `make synth-unit-release` | 174,346 cells, 12,486 flops, +188.6 ps |
 | Register file, slow corner after synthesis | `make synth-unit-csr` | 33,813 cells, +714.0 ps |
 | Tag unit (64 tenants, two ports), slow corner after synthesis | `make synth-unit-vtime` | 205,847 cells, 22,868 flops, +664.2 ps (the unit now has three ports and has not been synthesized since) |
 | Shaper unit (64 tenants, two ports), slow corner after synthesis | `make synth-unit-shaper` | 120,545 cells, 25,904 flops, 32 RAM macros, +778.1 ps |
-| Planted faults | `make mutants` | 40 rows; the target fails unless every row is killed by its test, proved equivalent by eqy (m021) or waived (m017, m060) |
+| Planted faults | `make mutants` | 58 rows; the target fails unless every row is killed by its test, proved equivalent by eqy (m021) or waived (m017, m060) |
 
 `make synth` and `make pnr` were last run on a build whose top held only the
 register file and the root (14,682 cells after synthesis, and a routed layout
