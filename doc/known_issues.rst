@@ -21,10 +21,11 @@ runs in make test and is reported there without failing the run.
        release jobs run beside it in an event lane of their own
        (nmt_sched_events.sv), dispatched in the same logical order, with jobs
        on one tenant never overlapping, and refills run in nmt_sched_refill.sv.
-       make rate-top measures 0.0258, 0.0268 and 0.0254 grants per slot in
+       make rate-top measures 0.0268, 0.0270 and 0.0269 grants per slot in
        the uniform, one-tenant and weight-dominant variants with a class-0
-       tenant re-keyed by a command every 1,000 cycles (0.0260, 0.0257 and
-       0.0257 before the class pending set was used). With the engine
+       tenant re-keyed by a command every 1,000 cycles (0.0258, 0.0268 and
+       0.0254 before the best-entry carry, 0.0260, 0.0257 and 0.0257 before
+       the class pending set was used). With the engine
        before its row encode and edit shared one stage it measured 0.0215,
        0.0216 and 0.0216, and 0.0226 in the uniform variant with a NOP in
        place of the command (0.0219, 0.0218 and 0.0219 with NOPs before the
