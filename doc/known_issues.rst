@@ -29,7 +29,8 @@ runs in make test and is reported there without failing the run.
        before its row encode and edit shared one stage it measured 0.0215,
        0.0216 and 0.0216, and 0.0226 in the uniform variant with a NOP in
        place of the command (0.0219, 0.0218 and 0.0219 with NOPs before the
-       event lane). make rate-top-paced measures 0.0239 (0.0208 before the
+       event lane). make rate-top-paced measures 0.0249 (0.0239 before the
+       best-entry carry, 0.0208 before the
        class pending set was used),
        against one grant per slot. make rate-top-model, the uniform variant
        with the engine model (answers after 16 cycles) in place of the list
@@ -379,7 +380,10 @@ runs in make test and is reported there without failing the run.
    * - Build time of the large testbenches
      - The engine and top-level testbenches are compiled at -O1, because the
        wide rows give generated functions that take several times longer to
-       compile at -O2.
+       compile at -O2. The pending-set unit testbench is compiled at -O0,
+       because its initial block becomes one function of about 650,000 lines
+       that took over 20 minutes to compile at -O2 (about 4 minutes at -O0,
+       both under load).
    * - Mutant table
      - The table holds 58 rows. Rows m002, m006, m007, m008, m011, m022,
        m023, m024, m026, m031, m036, m037, m038, m042 and m050 left it

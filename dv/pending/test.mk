@@ -6,9 +6,12 @@ PENDING_BUILD := $(BUILD)/pending
 PENDING_SRC   := $(wildcard rtl/nmt_pkg.sv rtl/sched/nmt_sched_pending.sv \
                    rtl/chk/nmt_sched_pending_chk.sv $(PENDING_DV)/*.sv $(PENDING_DV)/*.f)
 
+# The testbench's initial block becomes one coroutine of about 650,000 lines
+# of C++, which takes over 20 minutes to compile at -O2 and about 4 at -O0,
+# so the unit is compiled at -O0.
 PENDING_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
                   --x-assign unique --x-initial unique --top-module nmt_sched_pending_tb \
-                  -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O2 OPT_GLOBAL=-O2" -CFLAGS -O2 --build-jobs 2
+                  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" -CFLAGS -O0 --build-jobs 2
 
 # Runs of each target, as scenario:seed:plusargs
 PENDING_RUNS_random   := random:101:+cycles=40000 random:202:+cycles=40000

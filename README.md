@@ -75,7 +75,7 @@ slot for the block.
 | Figure | Target | Result |
 |---|---|---|
 | Block grants per slot, 4,096 flows over 64 tenants, a class-0 tenant re-keyed every 1,000 cycles | `make rate-top` | 0.0268 uniform, 0.0270 one tenant, 0.0269 dominant, target 1.0 missed |
-| Block grants per slot, a quarter of the flows paced | `make rate-top-paced` | 0.0239, target 1.0 missed |
+| Block grants per slot, a quarter of the flows paced | `make rate-top-paced` | 0.0249, target 1.0 missed |
 | Block grants per slot, 4,096 flows over 64 tenants, list engines replaced by the engine model | `make rate-top-model` | 0.0246, target 1.0 missed |
 | Decisions per slot, 64 backlogged tenants in class 0, or over classes 0 to 3, engine model | `make test-top-one-per-slot` | 0.0245 in both variants, 9,785 of 10,031 slots without a decision, 5,705 and 5,695 of them explained by the counters, target 1.0 missed |
 | Block grants in a window of coalesced events, 64 flows | `make rate-evt-coalesced` | 122 grants, evt_ready never low |
