@@ -339,8 +339,11 @@ runs in make test and is reported there without failing the run.
        holds and bank selects of nmt_olist_rows (201,134), the 16 held
        descriptor rows (160,595) and the three minimum trees (102,029).
        The row bank selects and the group sizes of the minimum trees
-       have since been changed (section 4.3 of the same document), and
-       make synth-unit-olist has not been run on that engine. The row
+       have since been changed (section 4.3 of the same document). make
+       synth-unit-olist on that engine, with the forwarded target row and
+       before the one-pass tail move, did not finish either: it was stopped
+       after about 170 minutes, more than 140 of them in the cell mapping
+       step, while other builds shared the machine. The row
        holds exist because one stall signal holds every stage. The
        pushed-id bits that let EXTRACT answer ABSENT for an id never
        pushed are one flop per id, 65,536 in the full flow list.

@@ -84,7 +84,7 @@ slot for the block.
 | List-engine operations per cycle, 64 parents | `make rate-olist` | 0.791, target 1.0 missed |
 | List-engine and pool proofs at small sizes | `make formal` | Pool conservation unbounded passes; the bounded list proofs (32 and 35 steps) were undecided after about 3,000 seconds under load, on the engine before its one-pass tail move, and count as failed (outside CI) |
 | Line and branch coverage of the RTL, reduced build | `make coverage` | 94.9% of lines, 88.5% of branches, target 90% missed (outside CI) |
-| Reduced flow-list engine after synthesis | `make synth-unit-olist` | Did not finish on the present engine (stopped after 109 minutes); 525,297 cells before the held descriptors, target 250,000 cells missed |
+| Reduced flow-list engine after synthesis | `make synth-unit-olist` | Did not finish on the present engine (stopped after about 170 minutes, most of them in cell mapping); 525,297 cells before the held descriptors, target 250,000 cells missed |
 | Release list without its engine (64 tenants), slow corner after synthesis | `make synth-unit-release` | 174,346 cells, 12,486 flops, +188.6 ps |
 | Register file, slow corner after synthesis | `make synth-unit-csr` | 33,813 cells, +714.0 ps |
 | Tag unit (64 tenants, two ports), slow corner after synthesis | `make synth-unit-vtime` | 205,847 cells, 22,868 flops, +664.2 ps (the unit now has three ports and has not been synthesized since) |
