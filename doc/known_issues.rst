@@ -388,8 +388,8 @@ runs in make test and is reported there without failing the run.
        that took over 20 minutes to compile at -O2 (about 4 minutes at -O0,
        both under load).
    * - Mutant table
-     - The table holds 58 rows. Rows m002, m006, m007, m008, m011, m022,
-       m023, m024, m026, m031, m036, m037, m038, m042 and m050 left it
+     - The table holds 57 rows. Rows m002, m006, m007, m008, m011, m022,
+       m023, m024, m026, m031, m036, m037, m038, m040, m042 and m050 left it
        because their lines are gone, and their ids are retired. m042 survived
        because the register on its line duplicated the divider's held
        result, and the register was then removed from the design, so its
@@ -404,7 +404,7 @@ runs in make test and is reported there without failing the run.
        testbench build serves them, and that build runs beside the rows with
        copies of their own. m052 to m055 cover the event lane and the command
        unit. Rows that moved with the changes to the scheduler, the engine
-       and the tag and shaper units follow their lines (m049 to line 522).
+       and the tag and shaper units follow their lines (m049 to line 521).
        m055 (a remove or move that does not take the flow out of its tenant)
        survived test-top-stress-cmd on the scheduler with the class pending
        set, for a cause not looked into, and is now checked by
