@@ -159,13 +159,9 @@ runs in make test and is reported there without failing the run.
        the model build therefore see no PUSH or EXTRACT accepted while
        decisions are offered back to back.
    * - Tests not yet written
-     - No directed engine test aims at a PUSH_DEQ whose entry goes into a
-       full sublist directly before the winner's sublist (the one-pass tail
-       move), with the entry last and with the winner's sublist full. The
-       random and rate streams reach it only by chance. No passing
-       top-level test flushes a tenant and then reuses its flows in another
-       tenant before flushing it again, so the flush walk's links after a
-       flush are checked only by the unit test test-sched-flush-walk.
+     - No passing top-level test flushes a tenant and then reuses its flows
+       in another tenant before flushing it again, so the flush walk's links
+       after a flush are checked only by the unit test test-sched-flush-walk.
    * - Starvation tests and decision rate
      - test-top-errors (starvation bit), test-top-starvation and
        test-top-alarm-class-change starve class 1 with a flood of four
@@ -245,6 +241,23 @@ runs in make test and is reported there without failing the run.
        (accepted in cycle 3,720 of a 300-request run) and is accepted only
        when the maintenance port falls idle. The test passes, but its random
        part therefore mixes few options with other traffic.
+   * - test-olist-dirty-stream, test-olist-narrow-dirty-stream,
+       test-olist-fixup, test-olist-narrow-fixup, test-olist-moved-extract,
+       test-olist-narrow-moved-extract, test-olist-freed-decision,
+       test-olist-narrow-freed-decision, test-olist-two-winners-waits,
+       test-olist-narrow-two-winners-waits,
+       test-olist-narrow-pushed-split-waits,
+       test-olist-pushed-split-options-waits, test-olist-bound-waits,
+       test-olist-bound-listed-waits, test-olist-narrow-bound-listed-waits,
+       test-olist-extract-option-waits,
+       test-olist-narrow-extract-option-waits
+     - Fail on the replay check alone. The engine makes the second passes
+       of section 7.1 of the Normanton-TM Ordered-List Engine specification,
+       and perf_replay pulses 4 to 948 times in each run (948 in
+       test-olist-narrow-dirty-stream). Every response and head report
+       matches the model, and every wait at the ports is counted by
+       perf_hazard_stall or perf_bank_stall. test-olist-pushed-split-waits,
+       test-olist-freed-waits and test-olist-split-borrow-waits pass.
    * - test-release-engine-group, test-release-engine-tenant
      - Fail. With the list engine RTL the unit takes only part of a
        one-group burst (1,024 flows, or 64 tenants, due in one ns) before

@@ -220,6 +220,41 @@ test-olist-one-sublist                  Random traffic on parents that never fil
 test-olist-one-sublist-flops            The same with descriptor rows in flops
 test-olist-fwd-narrow-alternate         The alternating stream at ``ENTRIES`` = 4, which
                                         reaches the one-pass tail move
+test-olist-dirty-stream                 PUSH_DEQ stream on one parent over groups of at least
+                                        ``ENTRIES`` + 1 entries, one decision per slot walking
+                                        the groups forward and backward, each taking the first
+                                        entry of its group and pushing into its own group, the
+                                        next, the previous or the one two on, with DEQ, PUSH
+                                        and EXTRACT between, so every decision meets the
+                                        sublists of the two before it (fails on a clamp or
+                                        unless three quarters of the winners lie a sublist or
+                                        more from the one before)
+test-olist-narrow-dirty-stream          The same at ``ENTRIES`` = 4 and ``SLOTS`` = 8
+test-olist-fixup                        A request that edits only the partly full first
+                                        sublist, then a decision one slot later whose winner
+                                        leaves a full sublist partly full beside a partly full
+                                        neighbour that is not next to the first sublist, then
+                                        a decision, EXTRACT, DEQ_HEAD or PUSH in the next
+                                        slot and EXTRACTs of the neighbour's moved entry
+test-olist-narrow-fixup                 The same at ``ENTRIES`` = 4 and ``SLOTS`` = 8
+test-olist-moved-extract                EXTRACT, or a decision's EXTRACT option, one slot
+                                        after a split into the next or a new sublist, a
+                                        pushed entry at the end of a full sublist, a borrow
+                                        from either side, a merge or a one-pass tail move
+                                        (the pushed entry inside or last, the winner's
+                                        sublist partly full or full) moved the named entry
+test-olist-narrow-moved-extract         The same at ``ENTRIES`` = 4 and ``SLOTS`` = 8
+test-olist-freed-decision               A DEQ, a DEQ's EXTRACT option or a PUSH_DEQ that
+                                        empties the last sublist, a split on another parent in
+                                        the next cycle, then a PUSH or PUSH_DEQ one slot later
+                                        into the emptied sublist's place
+test-olist-narrow-freed-decision        The same at ``ENTRIES`` = 4 and ``SLOTS`` = 8
+``test-olist-*-waits``                  test-olist-freed, -two-winners, -pushed-split,
+                                        -pushed-split-options, -split-borrow, -bound,
+                                        -bound-listed and -extract-option on new seeds with
+                                        the wait checks, and the narrow builds of
+                                        -two-winners, -pushed-split, -bound-listed and
+                                        -extract-option
 rate-olist                              Operations per cycle, each with its perf_hazard_stall,
                                         perf_bank_stall and perf_replay counts, for one
                                         parent under the alternating mixed-weight stream,
@@ -231,6 +266,15 @@ rate-olist                              Operations per cycle, each with its perf
                                         fails on a wrong response and when a stream gives no
                                         figure
 ======================================= =====================================================
+
+The tests from test-olist-dirty-stream to ``test-olist-*-waits`` also check
+the waits of section 6.8 of the Normanton-TM Ordered-List Engine
+specification (plusarg ``+waits``). A cycle in which a request is offered
+and none is accepted is a wait, and perf_hazard_stall or perf_bank_stall
+must be high in that cycle or the next one, in at least as many cycles as
+there are waits. perf_replay must not pulse. Each run prints its waits, with
+those that follow an acceptance on the same parent by one cycle counted
+apart, beside the stall counts.
 
 test-olist-pending and test-olist-small-pending were retired with the
 pending-set inputs of the decision port (``dec_pend_valid``,

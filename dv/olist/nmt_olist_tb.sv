@@ -352,6 +352,16 @@ module nmt_olist_tb
   int unsigned         idle_cycles;
   bit                  init_seen;
 
+  // Waits at the ports
+  bit                  wait_check;
+  int unsigned         wait_cycles;
+  int unsigned         wait_same_parent;
+  int unsigned         wait_counted;
+  int unsigned         wait_uncounted;
+  bit                  wait_open;
+  int                  accept_parent;
+  int unsigned         accept_cycle;
+
   function void scoreboard_reset();
     for (int t = 0; t < int'(TAGS); t++) tag_state[t] = TAG_FREE;
     for (int p = 0; p < int'(PARENTS); p++) begin
@@ -370,6 +380,8 @@ module nmt_olist_tb
     walk_cycles   = 0;
     idle_cycles   = 0;
     init_seen     = 1'b0;
+    wait_open     = 1'b0;
+    accept_parent = -1;
     dec_q.delete();
     mnt_q.delete();
     ids_reset();
@@ -796,6 +808,53 @@ module nmt_olist_tb
     perf_replays += 32'(bus.perf_replay);
     perf_bank_stalls += 32'(bus.perf_bank_stall);
     perf_hazard_stalls += 32'(bus.perf_hazard_stall);
+    check_waits(dec_take, mnt_take);
+  endfunction
+
+  // A cycle in which a request is offered and none is accepted is a wait.
+  // Every wait must raise perf_hazard_stall or perf_bank_stall in its own
+  // cycle or, for a registered counter, in the next one, and the counters
+  // must be high in at least as many cycles as there are waits.
+  function void check_waits(input bit dec_take, input bit mnt_take);
+    bit waits;
+    bit counted;
+    int parent;
+    counted = bus.perf_hazard_stall || bus.perf_bank_stall;
+    if (counted) wait_counted++;
+    if (wait_open && !counted) begin
+      wait_uncounted++;
+      if (wait_check) begin
+        fail_kind("wait", $sformatf("request waited in cycle %0d with no stall counter raised",
+                                    cycle - 1));
+      end
+    end
+    waits = bus.init_done && (bus.dec_valid || bus.mnt_valid) && !dec_take && !mnt_take;
+    wait_open = waits && !counted;
+    if (waits) begin
+      wait_cycles++;
+      parent = bus.dec_valid ? int'(bus.dec_parent) : int'(bus.mnt_parent);
+      if (parent == accept_parent && accept_cycle == cycle - 1) wait_same_parent++;
+    end
+    if (dec_take || mnt_take) begin
+      accept_parent = dec_take ? int'(bus.dec_parent) : int'(bus.mnt_parent);
+      accept_cycle  = cycle;
+    end
+  endfunction
+
+  // Waits listed in the specification are counted, and nothing replays
+  function void report_waits();
+    $display("  waits %0d cycles, %0d one cycle after an acceptance on the same parent, %0d other",
+             wait_cycles, wait_same_parent, wait_cycles - wait_same_parent);
+    $display("  stall counter high in %0d cycles, %0d waits with no counter", wait_counted,
+             wait_uncounted);
+    if (!wait_check) return;
+    if (wait_counted < wait_cycles) begin
+      fail_kind("wait", $sformatf("%0d waits but a stall counter high in only %0d cycles",
+                                  wait_cycles, wait_counted));
+    end
+    if (perf_replays != 0) begin
+      fail_kind("replay", $sformatf("perf_replay pulsed %0d times", perf_replays));
+    end
   endfunction
 
   // --------------------------------------------------------------------------
@@ -1307,6 +1366,7 @@ module nmt_olist_tb
     if (!$value$plusargs("seed=%s", seed_name)) seed_name = "default";
     if (!$value$plusargs("ops=%d", ops)) ops = 20000;
     trace     = $test$plusargs("trace");
+    wait_check = $test$plusargs("waits");
     rng_state = name_hash(seed_name) | 64'h1;
     if (olm_create(PARENTS, MAX_KIDS, HEAD_N, int'(LOC_EN)) != 0) $fatal(1, "model set-up failed");
     settings_default();

@@ -389,6 +389,7 @@
   localparam int STREAM_WFQ = 0;
   localparam int STREAM_ALTERNATE = 1;
   localparam int STREAM_CLAMP = 2;
+  localparam int STREAM_DIRTY = 3;
   localparam int FRAME_UNIT = 64;
   localparam int VTIME_FRACTION = 8;
   localparam longint VTIME_START = 64'h00ff_f000;
@@ -589,6 +590,7 @@
     longint key;
     parent = (stream_parents == 1) ? 0 : int'(rnd(stream_parents));
     if (stream_kind == STREAM_CLAMP) return clamp_request(parent);
+    if (stream_kind == STREAM_DIRTY) return dirty_request();
 
     if (stream_kind == STREAM_ALTERNATE) begin
       // Even decisions see every entry eligible, odd ones only early keys
@@ -663,6 +665,7 @@
 
     case (stream_kind)
       STREAM_CLAMP: ;
+      STREAM_DIRTY: dirty_note(position);
       STREAM_ALTERNATE: begin
         alternate_requeue(winner);
         waiting[parent].push_back(winner);
@@ -1915,6 +1918,468 @@
   endtask
 
   // --------------------------------------------------------------------------
+  // Fix-up of a borrow whose neighbour was not read
+  // --------------------------------------------------------------------------
+  // Layout A: S0 partly full, S1 full, S2 full holding the winner w, S3
+  // partly full. Layout B: S0 partly full, S1 full, S2 partly full, S3 full
+  // holding w, and at the shipped size a partly full S4. Request a edits S0
+  // alone, so that S0 is the first lane of decision b one slot later, and
+  // only S1 is read beside it. Decision b takes w, and its full sublist then
+  // needs an entry from a partly full neighbour that was not read. Request c
+  // follows in the next slot.
+  task automatic test_fixup(input int rounds);
+    int p;
+    int layout;
+    int keep;
+    int keep_mid;
+    int tail;
+    int count;
+    int late;
+    int early;
+    int w_at;
+    int e1_at;
+    int w;
+    int w2;
+    int nb;
+    int after;
+    int removed[$];
+    int keys[$];
+    back_to_back();
+    if (!LOC_EN) $fatal(1, "the fix-up test extracts by id");
+    keep = (ENTRIES >= 16) ? ENTRIES / 2 : 2;
+    for (int round = 0; round < rounds; round++) begin
+      p = round % int'(PARENTS);
+      layout = round % 2;
+      late = base[p] + 1000;
+      early = base[p] + 10;
+      keep_mid = (ENTRIES >= 16) ? 1 + int'(rnd(ENTRIES - 2)) : 1 + (round / 2) % 2;
+      tail = (layout == 0 || ENTRIES >= 16) ? 1 + int'(rnd(ENTRIES - 2)) : 0;
+      if (layout == 1 && round % 4 == 1) tail = 0;
+
+      // Ascending fill, then S0 and in layout B S2 shrink between full
+      // neighbours, then the tail goes past the last full sublist
+      count = (3 + layout) * ENTRIES;
+      w_at = (2 + layout) * ENTRIES + int'(rnd(ENTRIES - 1));
+      keys.delete();
+      for (int i = 0; i < count; i++) keys.push_back(late + int'(rnd(100)));
+      keys[w_at] = early + 10;
+      keys[w_at+1] = early + 20;
+      if ((round / 2) % 3 == 2) begin
+        e1_at = rnd(keep);
+        keys[e1_at] = early;
+      end
+      fill_ascending(DEC, p, count, keys);
+      wait_quiet();
+      w  = id_at(p, w_at);
+      w2 = id_at(p, w_at + 1);
+      nb = (layout == 1) ? id_at(p, 2 * ENTRIES + keep_mid - 1) : -1;
+      removed.delete();
+      for (int i = keep; i < int'(ENTRIES); i++) removed.push_back(id_at(p, i));
+      if (layout == 1) begin
+        for (int i = 2 * ENTRIES + keep_mid; i < 3 * ENTRIES; i++) removed.push_back(id_at(p, i));
+      end
+      foreach (removed[i]) put(DEC, make_request(OL_EXTRACT, p, removed[i], 0));
+      for (int i = 0; i < tail; i++) begin
+        put_push(DEC, OL_PUSH, p, layout_rank(p, count + i), late + int'(rnd(100)), 0);
+        if (i == 0 && layout == 0) nb = last_id(DEC);
+      end
+      wait_quiet();
+
+      // a: edit S0 alone
+      case ((round / 2) % 3)
+        0: put_push(DEC, OL_PUSH, p, layout_rank(p, 0) + 8, late, 0);
+        1: put(DEC, make_request(OL_EXTRACT, p, id_at(p, 1), 0));
+        default: put(DEC, make_request(OL_DEQ, p, 0, early + 5));
+      endcase
+
+      // b: take w
+      case ((round / 6) % 3)
+        0: put(DEC, make_request(OL_DEQ, p, 0, early + 15));
+        1: put_push(DEC, OL_PUSH_DEQ, p, layout_rank(p, count + tail) + 8, late, early + 15);
+        default: put(DEC, extract(make_request(OL_DEQ, p, 0, early + 15), id_at(p, keep + 1)));
+      endcase
+
+      // c: one slot later
+      case (round % 4)
+        0: put(DEC, make_request(OL_DEQ, p, 0, early + 25));
+        1: put(DEC, make_request(OL_EXTRACT, p, (nb >= 0) ? nb : w2, 0));
+        2: put(DEC, make_request(OL_DEQ_HEAD, p, 0, 0));
+        default: put_push(DEC, OL_PUSH, p, layout_rank(p, w_at) + 8, late, 0);
+      endcase
+      after = 1;
+
+      // Moved entries are found, and the list drains in order
+      if (nb >= 0 && round % 4 != 1) begin
+        put(DEC, make_request(OL_EXTRACT, p, nb, 0));
+        after++;
+      end
+      put(DEC, make_request(OL_EXTRACT, p, w2, 0));
+      put(DEC, make_request(OL_DEQ_HEAD, p, 0, 0));
+      put(DEC, make_request(OL_DEQ, p, 0, late + 200));
+      after += 3;
+      wait_quiet();
+      expect_back("decision whose borrow needs an unread neighbour", p, after, OLS_OK, w);
+      empty_parent(p);
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // EXTRACT of an entry moved one slot earlier
+  // --------------------------------------------------------------------------
+  // A split, a one-pass tail move, a borrow from either side or a merge moves
+  // entry m into another sublist, and the next request on the parent, one
+  // slot later, extracts m by id, plainly or as a decision's option.
+  task automatic test_moved_extract(input int rounds);
+    int p;
+    int kind;
+    int tail;
+    int count;
+    int late;
+    int early;
+    int m;
+    int x;
+    int w;
+    int other;
+    int keys[$];
+    back_to_back();
+    if (!LOC_EN) $fatal(1, "the moved-entry test extracts by id");
+    for (int round = 0; round < rounds; round++) begin
+      p = round % int'(PARENTS);
+      kind = round % 9;
+      late = base[p] + 1000;
+      early = base[p] + 10;
+      tail = 1 + int'(rnd(ENTRIES - 2));
+      case (kind)
+        1: count = 2 * ENTRIES;
+        2: begin
+          if (tail > int'(MAX_KIDS) - 3 * ENTRIES - 1) tail = MAX_KIDS - 3 * ENTRIES - 1;
+          count = 3 * ENTRIES + tail;
+        end
+        5: count = 2 * ENTRIES + ((tail < 2) ? 2 : tail);
+        6: count = 3 * ENTRIES;
+        7: count = 2 * ENTRIES + 1;
+        default: count = 2 * ENTRIES + tail;
+      endcase
+
+      // The one-pass tail move also with a full winner's sublist
+      if (kind == 4 && (round / 9) % 3 == 2) begin
+        if (tail > int'(MAX_KIDS) - 3 * ENTRIES - 1) tail = MAX_KIDS - 3 * ENTRIES - 1;
+        count = 3 * ENTRIES + tail;
+      end
+      keys.delete();
+      for (int i = 0; i < count; i++) keys.push_back(late);
+      if (kind == 4) keys[2*ENTRIES] = early;
+      if (kind == 8) begin
+        w = ENTRIES + int'(rnd(ENTRIES));
+        keys[w] = early;
+      end
+      fill_ascending(DEC, p, count, keys);
+      wait_quiet();
+
+      // Layout B of the left borrow: S0 partly full before two full sublists
+      if (kind == 6) begin
+        keys.delete();
+        for (int i = 0; i < int'(ENTRIES) / 2; i++) keys.push_back(id_at(p, i));
+        foreach (keys[i]) put(DEC, make_request(OL_EXTRACT, p, keys[i], 0));
+        wait_quiet();
+      end
+
+      other = -1;
+      case (kind)
+        0, 1, 2: begin
+          // Split of S1 into S2 or into a new sublist, m the tail of S1
+          m = id_at(p, 2 * ENTRIES - 1);
+          put_push(DEC, OL_PUSH, p, rank_inside(p, 1), late, 0);
+          put(DEC, make_request(OL_EXTRACT, p, m, 0));
+        end
+        3: begin
+          // The pushed entry lands at the end of full S1
+          m = id_at(p, 2 * ENTRIES - 1);
+          put_push(DEC, OL_PUSH, p, layout_rank(p, 2 * ENTRIES - 1) + 8, late, 0);
+          x = last_id(DEC);
+          put(DEC, make_request(OL_EXTRACT, p, x, 0));
+          other = m;
+        end
+        4: begin
+          // Push into full S1 and take w from S2 in one pass, the pushed
+          // entry inside S1 or after its last entry
+          m = id_at(p, 2 * ENTRIES - 1);
+          put_push(DEC, OL_PUSH_DEQ, p,
+                   ((round / 9) % 3 == 1) ? layout_rank(p, 2 * ENTRIES - 1) + 8 : rank_inside(p, 1),
+                   late, early + 5);
+          x = last_id(DEC);
+          put(DEC, make_request(OL_EXTRACT, p, m, 0));
+          other = x;
+        end
+        5, 7: begin
+          // Borrow of the first entry of S2, which S2 may not survive
+          m = id_at(p, 2 * ENTRIES);
+          put(DEC, make_request(OL_EXTRACT, p, id_at(p, ENTRIES + int'(rnd(ENTRIES))), 0));
+          put(DEC, make_request(OL_EXTRACT, p, m, 0));
+        end
+        6: begin
+          // Borrow of the last entry of the partly full S0
+          m = id_at(p, ENTRIES / 2 - 1);
+          put(DEC, make_request(OL_EXTRACT, p, id_at(p, ENTRIES / 2 + int'(rnd(ENTRIES))), 0));
+          put(DEC, make_request(OL_EXTRACT, p, m, 0));
+        end
+        default: begin
+          // A decision takes w from full S1 and borrows from S2, and the next
+          // decision extracts the borrowed entry through its option
+          m = id_at(p, 2 * ENTRIES);
+          put(DEC, make_request(OL_DEQ, p, 0, early + 5));
+          put(DEC, extract(make_push(OL_PUSH_DEQ, p, rank_inside(p, 0), late, early + 5), m));
+        end
+      endcase
+
+      // The other moved entry, then the rest in order
+      if (other >= 0) put(DEC, make_request(OL_EXTRACT, p, other, 0));
+      put(DEC, make_request(OL_EXTRACT, p, id_at(p, ENTRIES - 1), 0));
+      put(DEC, make_request(OL_EXTRACT, p, id_at(p, ENTRIES), 0));
+      put(DEC, make_request(OL_DEQ_HEAD, p, 0, 0));
+      put(DEC, make_request(OL_DEQ, p, 0, late + 200));
+      wait_quiet();
+      if (olm_find(m) >= 0) fail($sformatf("moved entry %0d still listed", m));
+      empty_parent(p);
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Sublist freed by a decision and pushed into by the next one
+  // --------------------------------------------------------------------------
+  // Parent P holds S0 and S1 full and y alone in S2, and parent Q two full
+  // sublists. A decision on P empties S2 (y is its winner, or its EXTRACT
+  // option), Q splits into a sublist from the pool in the next cycle, and
+  // the next request on P pushes past S1, where the emptied S2 stood. Q
+  // splits again behind it.
+  task automatic test_freed_decision(input int rounds);
+    int p;
+    int q;
+    int y;
+    int e;
+    int late;
+    int early;
+    int keys[$];
+    back_to_back();
+    for (int round = 0; round < rounds; round++) begin
+      p = (2 * round) % int'(PARENTS);
+      q = (p + 1) % int'(PARENTS);
+      late = base[p] + 1000;
+      early = base[p] + 10;
+      keys.delete();
+      for (int i = 0; i < 2 * int'(ENTRIES) + 1; i++) keys.push_back(late + int'(rnd(100)));
+      keys[2*ENTRIES] = early;
+      fill_ascending(DEC, p, 2 * ENTRIES + 1, keys);
+      fill_ascending(DEC, q, 2 * ENTRIES, '{});
+      wait_quiet();
+      y = id_at(p, 2 * ENTRIES);
+
+      // P empties S2
+      case (round % 3)
+        0: put(DEC, make_request(OL_DEQ, p, 0, early + 5));
+        1: put(DEC, extract(make_request(OL_DEQ, p, 0, late + 200), y));
+        default: put_push(DEC, OL_PUSH_DEQ, p, rank_inside(p, 0), late, early + 5);
+      endcase
+      put_push(DEC, OL_PUSH, q, rank_inside(q, 0), base[q], 0);
+
+      // P pushes where S2 stood
+      if (round % 2 == 0) begin
+        put_push(DEC, OL_PUSH_DEQ, p, layout_rank(p, 2 * ENTRIES) + 8 * (round % 3), late, early);
+      end else begin
+        put_push(DEC, OL_PUSH, p, layout_rank(p, 2 * ENTRIES) + 8 * (round % 3), late, 0);
+      end
+      e = last_id(DEC);
+      put_push(DEC, OL_PUSH, q, rank_inside(q, 1), base[q], 0);
+      put_push(DEC, OL_PUSH, p, layout_rank(p, 2 * ENTRIES + 4), late, 0);
+      if (LOC_EN) put(DEC, make_request(OL_EXTRACT, p, e, 0));
+      put(DEC, make_request(OL_DEQ_HEAD, q, 0, 0));
+      put(DEC, make_request(OL_DEQ, p, 0, late + 200));
+      wait_quiet();
+      if (olm_find(y) >= 0) fail($sformatf("round %0d: y %0d still listed", round, y));
+      empty_parent(q);
+      empty_parent(p);
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Dirty-sublist stream
+  // --------------------------------------------------------------------------
+  // One parent holds DIRTY_GROUPS groups of entries, each group a rank range
+  // of group_size entries, at least ENTRIES + 1, so that the first entries of
+  // two groups are always in different sublists. Decision d has key
+  // 100 d + 50 over the base, and exactly one listed entry has key 100 d, the
+  // first entry of the group that decision d takes. Every other key is later.
+  // Decisions walk the groups forward or backward one per slot, so each one
+  // meets the sublists that the two before it are still editing. Each
+  // PUSH_DEQ pushes the entry of a later decision into its own group, the
+  // group after or before it, or the one two further on. A DEQ followed by a
+  // PUSH, and an EXTRACT of a late entry followed by its replacement, come
+  // in between.
+  localparam int DIRTY_STEP = 100;
+  localparam int DIRTY_GROUP_SPAN = 1 << 18;
+  localparam int DIRTY_LATE_RANK = 1 << 16;
+  localparam int DIRTY_LATE_KEY = 1 << 21;
+
+  int        dirty_groups;
+  int        group_size;
+  int        dirty_depth;
+  int        dirty_decision;
+  int        dirty_op;
+  int        dirty_group_of     [$];
+  int        dirty_plan         [8] [$];
+  int        dirty_next_rank    [8];
+  int        dirty_late         [8] [$];
+  int        dirty_late_made    [8];
+  request_t  dirty_queue        [$];
+  int        dirty_last_position;
+  int unsigned dirty_far;
+  int unsigned dirty_near;
+
+  function int dirty_key(input int decision);
+    return (base[0] + 4096 + DIRTY_STEP * decision) & KEY_MASK;
+  endfunction
+
+  function int dirty_low(input int group);
+    return (base[0] + group * DIRTY_GROUP_SPAN) & KEY_MASK;
+  endfunction
+
+  // Entry that decision plan[group][0] will take, placed after the entries
+  // already waiting in the group
+  function request_t dirty_tier(input int op, input int group, input int req_key);
+    int id;
+    int decision;
+    if (dirty_plan[group].size() == 0) return dirty_filler(op, group, req_key);
+    id = id_take();
+    if (id < 0) $fatal(1, "id pool exhausted");
+    decision = dirty_plan[group].pop_front();
+    dirty_next_rank[group]++;
+    return stream_entry(op, 0, id, dirty_low(group) + dirty_next_rank[group],
+                        dirty_key(decision), req_key);
+  endfunction
+
+  function request_t dirty_filler(input int op, input int group, input int req_key);
+    int id;
+    id = id_take();
+    if (id < 0) $fatal(1, "id pool exhausted");
+    dirty_late[group].push_back(id);
+    dirty_late_made[group]++;
+    return stream_entry(op, 0, id, dirty_low(group) + DIRTY_LATE_RANK + dirty_late_made[group],
+                        dirty_key(0) + DIRTY_LATE_KEY, req_key);
+  endfunction
+
+  // Group order: forward and backward walks, and the distance from the
+  // decision's group to the group that its push goes into
+  function int dirty_phase(input int decision);
+    return decision / (4 * dirty_groups);
+  endfunction
+
+  function int dirty_shift(input int decision);
+    int shifts[4] = '{1, 0, -1, 2};
+    return shifts[(dirty_phase(decision) / 2) % 4];
+  endfunction
+
+  task automatic dirty_setup(input int decisions);
+    int group;
+    int count;
+    group_size = (ENTRIES >= 16) ? ENTRIES + ENTRIES / 2 : ENTRIES + 1;
+    dirty_groups = (int'(MAX_KIDS) - 1) / group_size;
+    if (dirty_groups > 6) dirty_groups = 6;
+    if (dirty_groups < 2) $fatal(1, "dirty stream needs two groups of %0d entries", group_size);
+    dirty_depth = (group_size - 2 < 8) ? group_size - 2 : 8;
+    stream_reset(STREAM_DIRTY, 1, 0);
+    dirty_decision = 0;
+    dirty_op = 0;
+    dirty_queue.delete();
+    dirty_group_of.delete();
+    dirty_last_position = -1;
+    dirty_far = 0;
+    dirty_near = 0;
+    for (int g = 0; g < 8; g++) begin
+      dirty_plan[g].delete();
+      dirty_late[g].delete();
+      dirty_next_rank[g] = 0;
+      dirty_late_made[g] = 0;
+    end
+
+    // Decisions past the run keep the plans of the last pushes filled
+    count = decisions + 4 * dirty_groups * (dirty_depth + 2);
+    for (int d = 0; d < count; d++) begin
+      group = d % dirty_groups;
+      if (dirty_phase(d) % 2 == 1) group = dirty_groups - 1 - group;
+      dirty_group_of.push_back(group);
+      dirty_plan[group].push_back(d);
+    end
+
+    for (int g = 0; g < dirty_groups; g++) begin
+      for (int i = 0; i < dirty_depth; i++) put(DEC, dirty_tier(OL_PUSH, g, 0));
+      for (int i = dirty_depth; i < group_size; i++) put(DEC, dirty_filler(OL_PUSH, g, 0));
+    end
+    wait_quiet();
+  endtask
+
+  function request_t dirty_request();
+    int       group;
+    int       target;
+    int       at;
+    int       id;
+    request_t r;
+    if (dirty_queue.size() > 0) return dirty_queue.pop_front();
+    dirty_op++;
+    group  = dirty_group_of[dirty_decision];
+    target = (group + dirty_shift(dirty_decision) + dirty_groups) % dirty_groups;
+
+    // EXTRACT of a late entry two groups on, then its replacement
+    if (dirty_op % 11 == 0 && dirty_late[(group+2)%dirty_groups].size() > 1) begin
+      target = (group + 2) % dirty_groups;
+      at = rnd(dirty_late[target].size());
+      id = dirty_late[target][at];
+      dirty_late[target].delete(at);
+      dirty_queue.push_back(dirty_filler(OL_PUSH, target, 0));
+      return stream_entry(OL_EXTRACT, 0, id, 0, 0, 0);
+    end
+
+    // DEQ, then the PUSH that the decision would have carried
+    if (dirty_op % 7 == 0) begin
+      dirty_queue.push_back(dirty_tier(OL_PUSH, target, 0));
+      r = stream_entry(OL_DEQ, 0, 0, 0, 0, dirty_key(dirty_decision) + DIRTY_STEP / 2);
+    end else begin
+      r = dirty_tier(OL_PUSH_DEQ, target, dirty_key(dirty_decision) + DIRTY_STEP / 2);
+    end
+    dirty_decision++;
+    return r;
+  endfunction
+
+  function void dirty_note(input int position);
+    if (dirty_last_position >= 0) begin
+      if (position >= dirty_last_position + int'(ENTRIES) ||
+          position + int'(ENTRIES) <= dirty_last_position) begin
+        dirty_far++;
+      end else begin
+        dirty_near++;
+      end
+    end
+    dirty_last_position = position;
+  endfunction
+
+  task automatic test_dirty_stream(input int count);
+    back_to_back();
+    dirty_setup(count);
+    run_stream(count);
+    stream_summary("dirty-sublist stream");
+    $display("  %0d groups of %0d entries, %0d winners at least %0d entries from the one before,",
+             dirty_groups, group_size, dirty_far, ENTRIES);
+    $display("  %0d nearer", dirty_near);
+    if (stream_clamps != 0) fail($sformatf("%0d decisions clamped", stream_clamps));
+    if (dirty_far * 4 < (dirty_far + dirty_near) * 3) begin
+      fail($sformatf("only %0d of %0d winners a sublist or more from the one before", dirty_far,
+                     dirty_far + dirty_near));
+    end
+    while (dirty_queue.size() > 0) put(DEC, dirty_queue.pop_front());
+    wait_quiet();
+    stream_end();
+  endtask
+
+  // --------------------------------------------------------------------------
   // Rate
   // --------------------------------------------------------------------------
   // Operations per cycle count every accepted request from the first cycle
@@ -2033,6 +2498,10 @@
       "two-winners":  test_two_winners(count);
       "pushed-split-options": test_pushed_split_options(count);
       "deq-entry":    test_deq_entry(count);
+      "dirty-stream": test_dirty_stream(count);
+      "fixup":        test_fixup(count);
+      "moved-extract": test_moved_extract(count);
+      "freed-decision": test_freed_decision(count);
       "directed": begin
         test_split_borrow(count / 10);
         test_pushed_split(count / 10);
@@ -2057,6 +2526,7 @@
              status_seen[1], status_seen[2], status_seen[3], status_seen[4]);
     $display("  perf_op %0d perf_replay %0d perf_bank_stall %0d perf_hazard_stall %0d", perf_ops,
              perf_replays, perf_bank_stalls, perf_hazard_stalls);
+    report_waits();
     if (resets_done == 0 && perf_ops != accepted) begin
       fail($sformatf("perf_op pulsed %0d times for %0d accepted requests", perf_ops, accepted));
     end

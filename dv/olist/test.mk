@@ -53,6 +53,30 @@ $(OLIST_BUILD)/mock_%/Vnmt_olist_tb: $(OLIST_TB) $(OLIST_DV)/nmt_olist_mock.sv
 # ----------------------------------------------------------------------------
 # Tests
 # ----------------------------------------------------------------------------
+# One request per slot on one parent, with every wait at the ports counted
+# by a stall counter and no replay (+waits)
+OLIST_WAIT_TESTS := \
+  dirty-stream:reduced:dirty-stream:dirty-stream-bryony:+ops=3000+waits \
+  narrow-dirty-stream:narrow:dirty-stream:narrow-dirty-stream-vetch:+ops=3000+waits \
+  fixup:reduced:fixup:fixup-tansy:+ops=24+waits \
+  narrow-fixup:narrow:fixup:narrow-fixup-sorrel:+ops=48+waits \
+  moved-extract:reduced:moved-extract:moved-extract-yarrow:+ops=36+waits \
+  narrow-moved-extract:narrow:moved-extract:narrow-moved-extract-teasel:+ops=72+waits \
+  freed-decision:reduced:freed-decision:freed-decision-burdock:+ops=24+waits \
+  narrow-freed-decision:narrow:freed-decision:narrow-freed-decision-mallow:+ops=48+waits \
+  freed-waits:reduced:freed:freed-waits-campion:+ops=24+waits \
+  two-winners-waits:reduced:two-winners:two-winners-waits-clover:+ops=30+waits \
+  narrow-two-winners-waits:narrow:two-winners:narrow-two-winners-waits-daisy:+ops=40+waits \
+  pushed-split-waits:reduced:pushed-split:pushed-split-waits-fennel:+ops=24+waits \
+  narrow-pushed-split-waits:narrow:pushed-split:narrow-pushed-split-waits-gentian:+ops=24+waits \
+  pushed-split-options-waits:reduced:pushed-split-options:pushed-split-options-waits-henbane:+ops=24+waits \
+  split-borrow-waits:reduced:split-borrow:split-borrow-waits-iris:+ops=36+waits \
+  bound-waits:reduced:bound:bound-waits-knapweed:+ops=2000+waits \
+  bound-listed-waits:reduced:bound-listed:bound-listed-waits-lovage:+ops=24+waits \
+  narrow-bound-listed-waits:narrow:bound-listed:narrow-bound-listed-waits-madder:+ops=48+waits \
+  extract-option-waits:reduced:extract-option:extract-option-waits-nettle:+ops=40+waits \
+  narrow-extract-option-waits:narrow:extract-option:narrow-extract-option-waits-orache:+ops=60+waits
+
 # name : build : scenario : seed name : plusargs
 OLIST_TESTS := \
   mixed-few:reduced:mixed:mixed-few-amber:+ops=20000+parents=2 \
@@ -95,7 +119,8 @@ OLIST_TESTS := \
   narrow-side-push:narrow:side-push:narrow-side-push-willow:+ops=72 \
   behind:reduced:behind:behind-elder:+ops=10 \
   deq-entry:small:deq-entry:deq-entry-sallow:+ops=6000+parents=2+options=40 \
-  deq-entry-reduced:reduced:deq-entry:deq-entry-reduced-osier:+ops=6000+parents=2+options=40
+  deq-entry-reduced:reduced:deq-entry:deq-entry-reduced-osier:+ops=6000+parents=2+options=40 \
+  $(OLIST_WAIT_TESTS)
 
 olist_word = $(word $(2),$(subst :, ,$(1)))
 
