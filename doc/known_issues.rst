@@ -232,32 +232,14 @@ runs in make test and is reported there without failing the run.
      - nmt_sched_cmd.sv holds about 700 lines of logic after the flush walk
        was split off (nmt_sched_cmd_flush.sv), and nmt_ctl.sv about 910
        lines. Neither is split further.
-   * - Decision options behind maintenance traffic
-     - A decision that carries the EXTRACT option waits at the decision port
-       while older operations on its parent are in flight, and a steady
-       stream of maintenance requests on the same parent keeps the parent
-       busy. In test-olist-small-options the first decision with both
-       options, offered in cycle 26, waits through the whole random part
-       (accepted in cycle 3,720 of a 300-request run) and is accepted only
-       when the maintenance port falls idle. The test passes, but its random
-       part therefore mixes few options with other traffic.
-   * - test-olist-dirty-stream, test-olist-narrow-dirty-stream,
-       test-olist-fixup, test-olist-narrow-fixup, test-olist-moved-extract,
-       test-olist-narrow-moved-extract, test-olist-freed-decision,
-       test-olist-narrow-freed-decision, test-olist-two-winners-waits,
-       test-olist-narrow-two-winners-waits,
-       test-olist-narrow-pushed-split-waits,
-       test-olist-pushed-split-options-waits, test-olist-bound-waits,
-       test-olist-bound-listed-waits, test-olist-narrow-bound-listed-waits,
-       test-olist-extract-option-waits,
-       test-olist-narrow-extract-option-waits
-     - Fail on the replay check alone. The engine makes the second passes
-       of section 7.1 of the Normanton-TM Ordered-List Engine specification,
-       and perf_replay pulses 4 to 948 times in each run (948 in
-       test-olist-narrow-dirty-stream). Every response and head report
-       matches the model, and every wait at the ports is counted by
-       perf_hazard_stall or perf_bank_stall. test-olist-pushed-split-waits,
-       test-olist-freed-waits and test-olist-split-borrow-waits pass.
+   * - Decisions behind maintenance traffic
+     - A request waits at its port while an operation on its parent is in
+       flight, and a maintenance request that has waited ``MNT_SHARE``
+       cycles is accepted first (list engine specification, section 3.2).
+       On one parent every such wait is longer than ``MNT_SHARE`` cycles,
+       so a steady stream of maintenance requests on the parent is
+       accepted ahead of its decisions until the maintenance port falls
+       idle.
    * - test-release-engine-group, test-release-engine-tenant
      - Fail. With the list engine RTL the unit takes only part of a
        one-group burst (1,024 flows, or 64 tenants, due in one ns) before
@@ -282,84 +264,34 @@ runs in make test and is reported there without failing the run.
        in service, and a rate set while the flow is in service is used for
        the advance of the frame already granted, one grant early.
    * - List engine rate
-     - Missed. make rate-olist measures 0.056 operations per cycle for the
-       mixed-weight stream and 0.091 for the clamp-heavy stream on one parent
-       against 0.5, 0.791 over 64 parents against 1.0, and 0.061 for the
-       one-parent stream with both decision options, with perf_hazard_stall
-       at 141,865, 87,963, 2,919 and 130,120 and perf_replay at 3,882, 0, 0
-       and 2,964 over the 8,000 operations of each stream. Passing the tail
-       of a full push sublist to the winner's sublist in one pass lowered
-       the options stream's counts from 130,400 and 2,985 and changed no
-       rate. The forwarded target row and the narrower head-report wait
-       (Normanton-TM Ordered-List Engine, section 7.1) changed none of the
-       four rates (143,463, 87,963, 2,919 and 130,743 hazard waits before). The mixed
-       stream ran at 0.085 with 188 second passes before the decision
-       options and the testbench's hold-back of ids in flight were added,
-       and takes about 3,900 second passes with them. The rise comes from
-       the stream and not from the engine: the first three PUSH_DEQs are
-       accepted back to back, so the id that the fourth would push is still
-       waiting for its removal's response, and the hold-back turns five of
-       the first 20 requests into DEQs and two into plain PUSHes. The stream
-       then keeps five flows out of the list instead of three, which changes
-       the sublist layout. On a testbench copy with the hold-back switched
-       off, the engine before the forwarded target row gave 0.085 with 188
-       second passes. Earlier figures were 0.079, 0.083 and 0.794
-       before operations sent back issued a cycle earlier, 0.048, 0.050 and
-       0.631 before the eight-way minimum trees and the shared row encode
-       and edit stage, 0.032, 0.050 and 0.631 before PUSH_DEQ in one pass,
-       0.383 over 64 parents before the held descriptors. The engine has
-       held descriptor rows updated in place by pointer, dirty sublists, one
-       compare lane whose own sublist can be forwarded from the write stage,
-       a one-row write buffer or the RAM when only older targets made it
-       dirty, the lower bound on the minimum key of dirty sublists and
-       PUSH_DEQ in one pass. An operation that meets any other dirty
-       sublist is still sent back to issue with its younger operations on
-       the same parent and starts again a cycle before the older operation
-       finishes, about 11 cycles per operation on one parent. Forwarded
-       neighbour and push rows, more lanes, the moved-id table, the
-       freed-sublist hold, fix-ups, kept minimums with the clamp in the same
-       pass and sorted key arrays are not built (section 7.2 of the engine
-       specification lists each), and one stall signal still holds every
-       stage. The one-parent streams need the forwarded neighbours, the
-       single-pass PUSH_DEQ in every case and the kept minimums to gain
-       further.
-   * - List engine EXTRACT option
-     - Not built in one pass. A DEQ or PUSH_DEQ that carries the EXTRACT
-       option of list engine specification section 4.2 issues as an EXTRACT
-       followed by the decision, with one response, and each such request
-       raises perf_replay once. Like a plain EXTRACT, the first part waits
-       while an older operation on its parent is in flight, so a command
-       that rides on a decision of a busy class adds that wait to the
-       decision. No caller sets the option yet.
-   * - List engine file size and timing
-     - nmt_olist is split into 17 modules, the largest (nmt_olist.sv) with
-       about 560 lines of logic. Three stages have not been timed: the
-       sublist lookup of the last stage, a 32-way pointer compare in the
-       same cycle as the held descriptor update; the stage that encodes the
-       row compares and edits the rows from the encoded positions; and the
-       levels of the minimum trees, each a wrap-safe compare of every pair
-       in a group of eight followed by a one-hot select.
-   * - List engine size
-     - Missed, and not measured on the present engine. make
-       synth-unit-olist on the engine with held descriptors and the
-       shared row encode and edit stage did not finish: it was stopped
-       after 109 minutes, 73 of them in the cell mapping step. Earlier
-       builds gave 525,297, 656,890 and 770,304 cells against 250,000.
-       The design that this target reads holds 994,603 Yosys generic
-       gates and 133,214 flip-flops before cell mapping, by the steps of
-       make stat-unit-olist (Normanton-TM Synthesis and Timing, section
-       4.2). The largest parts are the two row edits (224,500), the row
-       holds and bank selects of nmt_olist_rows (201,134), the 16 held
-       descriptor rows (160,595) and the three minimum trees (102,029).
-       The row bank selects and the group sizes of the minimum trees
-       have since been changed (section 4.3 of the same document). make
-       synth-unit-olist on that engine, with the forwarded target row and
-       before the one-pass tail move, did not finish either: it was stopped
-       after about 170 minutes, more than 140 of them in the cell mapping
-       step, while other builds shared the machine. The row
-       holds exist because one stall signal holds every stage. The
-       pushed-id bits that let EXTRACT answer ABSENT for an id never
-       pushed are one flop per id, 65,536 in the full flow list.
+     - Missed. make rate-olist measures 0.105 operations per cycle for
+       the mixed-weight stream and 0.111 for the clamp-heavy stream on
+       one parent against 0.5, 0.687 over 64 parents against 1.0, and
+       0.080 for the one-parent stream with both decision options,
+       with perf_hazard_stall at 64,022, 63,992, 3,637 and 87,932,
+       perf_bank_stall at 4,077, 0, 0 and 4,221, and
+       perf_replay at zero over the 8,000 operations of each stream. The
+       engine has the stages of the Normanton-TM Ordered-List Engine
+       specification, section 6.1, but operations on one parent do not
+       overlap (section 7.1 of that specification), so one parent takes
+       about nine cycles per operation and more when a repair follows.
+       Over 64 parents a request on a busy parent holds the port. The dirty
+       sublists, forwarded rows, write buffer and kept minimums of section 6
+       that let operations on one parent run one slot apart are not built.
+   * - List engine borrows by repair
+     - A removal that leaves a full sublist partly full next to a partly
+       full one does not borrow in its own pass. A repair operation on the
+       parent follows it (section 7.1 of the list engine specification),
+       which costs the parent one more pass through the pipeline.
+   * - List engine timing and size
+     - Not timed and not synthesized. The two smallest minimum keys of D,
+       the smallest key of each lane in L, the minimum key of each edited
+       row and the slot update in W are chains of compares in one stage,
+       not the pipelined searches or the sorted key arrays of the
+       specification. make synth-unit-olist and make stat-unit-olist were
+       not run on this engine. Each of the four row-buffer entries holds
+       six rows and W holds seven edited rows, so an operation in flight
+       holds more rows in flops than the three of section 6.1.
    * - List engine latency and the root
      - The engine specification allows a response up to 256 cycles after
        its request, but the root takes a decision's length N_VIS - 2 cycles

@@ -559,174 +559,68 @@ No free sublist for a split or a new sublist    P             perf_bank_stall
 7.1 Pipeline
 ------------
 
-The RTL implements the ports and the behaviour of sections 3 and 4 with a
-first step of the pipeline of section 6: held descriptors updated in place,
-dirty sublists, a single compare lane, the lower bound on the minimum key
-of dirty sublists, PUSH_DEQ in one pass in most cases, and the row encode
-and the edit in one stage. It forwards the row of an operation's own
-sublist from the older operation that last targeted it in the restricted
-case given below, and an operation that meets any other dirty sublist is
-sent back to issue and waits for the older operation to finish. Its stages
-differ from those of section 6.1 and are listed in the following table,
-counted from the cycle in which an operation issues.
+The RTL implements the ports and the behaviour of sections 3 and 4 with the
+stages A to W of section 6.1, each with its own valid and hold. Operations
+on different parents overlap in every stage, but operations on one parent
+do not. A parent is busy from the acceptance of a request until the cycle
+after the W stage of its last operation, and a request on a busy parent
+waits at the port and raises ``perf_hazard_stall``. Every row that an
+operation compares is therefore read from the RAM after the last write of
+its sublist, and its descriptor is read from the descriptor RAM in A, lands
+in a held entry at the end of H and is written back one cycle after W.
+Nothing is sent back to an earlier stage and nothing makes a second pass,
+so ``perf_replay`` is never raised. An idle engine accepts a request in the
+cycle it is offered and answers 8 cycles later.
 
-===== ======= ================================================================
-Cycle Stage   Work
-===== ======= ================================================================
-0     Issue   Descriptor RAM read for a parent not held, location table read
-1     Land    Descriptor lands in the held entry
-2     Summary Summary compares, first level of the descriptor minimum tree
-3     Encode  Priority encodes, second level of the descriptor minimum tree
-4     Choose  Slot choice and clamp
-5     Plan    Neighbour plan, dirty check, send-back
-6     Read    Row reads
-7     Compare Rows land, row compares
-8     Edit    Row encodes and edit
-9     Write   Row and location writes, first level of the row minimum trees
-10    Tree    Second level of the row minimum trees
-11    Finish  Held descriptor update by pointer, response, head report
-===== ======= ================================================================
+The work of each stage is given in the following table.
 
-The minimum key of the parent for the clamp and the minimum keys of the
-edited rows still come from minimum trees. Each level of a tree compares
-every member of a group of eight with every other in parallel and takes
-the member that none precedes, so 64 row keys and 32 slot minimums each
-take two stages. Builds with smaller sublists or fewer slots keep two
-stages per tree. An idle engine accepts a request in the cycle it is
-offered and answers 13 cycles later. The row encode feeds the edit through
-encoded positions, not through the masks of section 6.1, and that stage
-has not been timed.
+===== ===================================================================
+Stage Work
+===== ===================================================================
+A     Port choice, busy parent, free held entry, descriptor and location
+      reads
+H     Descriptor lands in the held entry
+D     Summary compares on every slot, the two smallest minimum keys
+E     Priority encodes of the push, eligible, located and repair vectors
+P     Lanes in chain order, reservation of a new sublist, row reads of one
+      row per bank in each cycle
+R     Rows land in the row buffer entry of the operation
+L     Row compares per lane, smallest key of each lane without the
+      extracted entry
+X     Extract, decision key, pick across lanes in chain order, bound
+      entry, spill, row edits by masks
+W     Row, location and pool writes of one row per bank in each cycle,
+      descriptor update by slot, response and head report
+===== ===================================================================
 
-The descriptor of a parent is read from the RAM when the first operation on
-it issues and lands in a free entry of the held table (``HELD`` entries, 16
-in every build, which covers every operation the pipeline holds). Later
-operations on the parent read the entry. Each operation changes the entry in
-its last stage and finds its sublist there by pointer, so slot shifts by
-older operations do not spoil it. The entry is written back when its last
-operation leaves, and a request that issues in that cycle keeps it.
+An operation compares up to six sublists, in chain order: the sublist of
+the extracted id, the pushed entry's sublist and the next one when the
+former is full, the first eligible sublist and the second one when the
+EXTRACT option takes from the first, the sublists with the two smallest
+minimum keys when the clamp needs them, and the first two sublists of the
+chain when any of these is among them, for the head report. The EXTRACT
+option, the push of a PUSH_DEQ, the DEQ and the bound entry are decided
+together in X. Each lane edit removes up to two entries (the extracted one
+and the winner), inserts the pushed entry and takes one entry in front or
+behind, all under masks made from the row compares.
 
-An operation past its plan stage marks dirty the sublists it may change:
-its target, a borrow source and a spill target. A PUSH_DEQ whose pushed
-entry lands in another sublist than the winner also marks that sublist, and
-its right neighbour when the sublist is full, until the operation ends, or
-until its second pass ends when it takes one. Marks are compared by
-pointer with the slots of the descriptor that the operation saw in its
-summary stage. Marks seen in the summary stage are kept with the operation,
-because their operations may finish before its plan stage.
+A push into a full sublist moves its tail into the next sublist when that
+one has room after the operation's own removals, and otherwise into a new
+sublist after it. A removal never borrows in its own pass. When the
+descriptor written back holds two adjacent partly full sublists, a repair
+operation on the parent is placed in A ahead of every request (the fix-up
+of section 6.3). It moves one entry from the first such pair's emptier
+sublist into the fuller one, frees a sublist left empty, and is followed by
+another repair while a pair remains. The parent stays busy through its
+repairs, so a request on it sees the invariant of section 1 again. A
+repair sends no response and no head report.
 
-In its plan stage an operation checks that its single lane is clean. It
-waits when any of the following holds:
-
-* its target, or a neighbour that a borrow or spill of it would use, is
-  dirty, unless the target is forwarded as described below;
-* for DEQ and PUSH_DEQ, a sublist before the first eligible one is dirty
-  and an older operation in flight pushes an entry whose key precedes or
-  equals the request key;
-* for DEQ and PUSH_DEQ with no eligible sublist (the clamp and the bound
-  entry), a sublist is dirty and either the sublist holding the smallest stale
-  minimum key is dirty or an older operation in flight pushes an entry whose
-  key precedes or equals the clamped key;
-* for a push, the sublist after its target is dirty;
-* for the head report, its target is the second sublist and the first one
-  is dirty, or its target is the first sublist, holds at most ``HEAD_N`` + 1
-  entries and one of the first three sublists is dirty, or the pushed entry
-  of a PUSH_DEQ goes into one of the first two sublists and one of the first
-  three is dirty;
-* the list is empty or within the pipeline depth of full while older
-  operations on the parent are in flight;
-* an EXTRACT read the location table while an older operation on its
-  parent was in flight;
-* an older PUSH_DEQ's second pass may change the first entries or the
-  sublists of its removal.
-
-A first sublist that keeps more than ``HEAD_N`` + 1 entries gives the head
-report alone, and a change to the second sublist needs only the first one,
-which must then be clean because no in-flight operation may free it or put
-a new sublist after it.
-
-The target of a DEQ or PUSH_DEQ with an eligible sublist, of a DEQ_HEAD or
-of a PUSH is forwarded instead of waiting when all of the following hold:
-
-* every older operation in flight that marked the target marked it as its
-  own target, and none of them is a second pass;
-* the newest of them is two, three or four cycles ahead, so that it is in
-  the compare, edit or write stage while the younger one plans;
-* the stale count of the target is at least 12 + ``HEAD_N``, and it is
-  below ``ENTRIES`` - 10 or the operation is a removal whose target can
-  only have lost entries since the summary stage (no push targets it and
-  no push, spill, split or borrow of an older operation marks it) and,
-  when full, has no partly full neighbour;
-* for DEQ and PUSH_DEQ, the newest older operation's row holds at least
-  two entries eligible under the request key before that operation's edit,
-  or one after it, because the edit removes at most one;
-* for PUSH, the sublist before the target is clean, because entries may
-  have left the front of the target.
-
-The margin of 10 is the number of operations on the parent that can change
-the sublist between the summary and the plan stage, each by one entry, so
-the plan made from the stale count stays right and the target is never
-emptied, split or borrowed into. The compare stage then takes the row from
-the edited row register of the write stage (two cycles ahead), from a
-one-row write buffer (three cycles ahead, because the RAM read of that
-cycle returned the old contents) or from the RAM (four cycles ahead), and
-the count from that operation's record. Builds with four-entry sublists
-never forward.
-
-The two checks on dirty sublists use the lower bound of section 6.6. A
-removal only raises the minimum key of a sublist and entries move only
-between neighbours, so the stale minimum key of a dirty sublist bounds its
-present one from below unless an older operation pushes a smaller key. The
-pushes of the operations that were past their plan stage in the summary
-stage are kept with the operation as two bits, one for a push under the
-request key and one for any push, because the clamp only moves the key
-later.
-
-A PUSH_DEQ whose pushed entry belongs in another sublist than the winner
-edits both sublists in one pass, unless one of the following holds:
-
-* the removal borrows from a neighbour or reads one for the head report;
-* the pushed entry goes into the first sublist, or into the second one
-  while the first holds at most ``HEAD_N`` + 1 entries.
-
-The pushed entry's sublist is read into the left row and the sublist after
-it into the right row, which the removal does not use in this case. The row
-compare stage compares the entry's rank with the left row, and a second
-copy of the edit logic inserts the entry there. A full sublist moves its
-tail to the front of the next sublist when that one is partly full, and
-otherwise into a new sublist. When the full sublist lies just before the
-winner's, its tail goes to the front of the winner's sublist in the same
-edit as the removal, in the way that a borrow from the left takes the left
-tail. The winner's sublist then keeps its count, so the removal borrows
-nothing and no new sublist is taken, and the right row is not read. The
-write stage writes up to three rows, and the last stage places the
-summaries of the pushed entry's sublist and of the sublist that took the
-tail by pointer. The minimum key of the latter is the earlier of its held
-minimum and the tail's key, because no other operation can have changed it
-since this one's plan, except for the winner's sublist, whose summary comes
-from its written row like any removal's. A PUSH_DEQ in any of the cases listed inserts its
-entry by a second pass.
-
-A waiting operation cannot keep its summary vectors over the three cycles
-to its plan stage, so it does not hold there. It and the younger operations on
-its parent in the front stages are sent back to issue, oldest first, from a
-table of the 16 operations that have not passed the plan stage. They issue
-again in the cycle before the youngest older operation on the parent
-reaches the last stage, so that their descriptor lands in the held entry
-in the cycle of that operation's update and takes it, because a summary
-made earlier would not see that operation's changes and would meet the
-same wait. Requests on other parents
-issue in the meantime. Each cycle of such a wait raises
-``perf_hazard_stall``. A PUSH_DEQ whose entry goes in by a second pass
-answers at the end of the first pass unless later operations wait for the
-second pass, and then it answers at its end.
-
-The engine accepts a request while fewer than 12 operations wait to pass
-the plan stage and fewer than three of them fall in the bucket of the
-request's parent (its four low bits). The counts are registered, so ready
-depends on a 16-way selection of the parent's low bits only. This keeps a
-same-parent chain of waits within the response time limit. A push of an id
-waits to issue while an older EXTRACT of that id has not passed the plan
-stage, because the EXTRACT may still read the location table.
+P holds while two rows of the operation share a bank (one more cycle per
+extra row), and W holds while more than one row of the operation goes to
+one bank or more than one location write or freed sublist remains. Each
+such cycle raises ``perf_bank_stall``. P also holds, with the same
+counter, while the pool has no sublist for an operation that may need a
+new one.
 
 7.2 Mechanisms
 --------------
@@ -737,164 +631,61 @@ their state in the RTL.
 ================================== ==========================================
 Mechanism                          Present RTL
 ================================== ==========================================
-Same-parent operations one slot    Not built. Operations on one parent
-apart (6.1)                        overlap only while each one's lane is
-                                   clean or its target is forwarded (7.1).
-                                   An operation that meets another dirty
-                                   sublist is sent back to issue and starts
-                                   again a cycle before the older operation
-                                   finishes, about 11 cycles per operation.
-Row encode and edit in one stage   Partly built. They share one stage, but
-(6.1)                              the edit works from encoded positions,
-                                   not from masks, and is not timed.
-Held descriptors, updated in place Built, with ``HELD`` = 16, in the last
-by pointer (6.2)                   stage, two stages after the row write.
-                                   Slot vectors of younger operations are
-                                   not shifted; they use the descriptor of
-                                   their summary stage and the dirty marks
-                                   cover every change.
-Dirty sublists (6.3)               Built, from the plan stage to the end of
-                                   the operation.
-Compare lanes, forwarded rows and  Partly built. One lane. The target of
-write buffer (6.3)                 a DEQ or PUSH_DEQ with an eligible
-                                   sublist, a DEQ_HEAD or a PUSH is
-                                   forwarded in the case of 7.1, from the
-                                   edited row register of the write stage,
-                                   a one-row write buffer or the RAM. Any
-                                   other dirty lane or neighbour sends the
-                                   operation back to issue.
-Fix-up operations (6.3)            Not built, and not needed with one lane.
-Moved ids for EXTRACT (6.4)        Not built. EXTRACT waits for the older
-                                   operations on its parent.
-PUSH_DEQ in one pass (6.4)         Partly built, with the split of the
-                                   pushed entry's sublist and its tail
-                                   passed to the winner's sublist. The cases
-                                   listed in 7.1 take a second pass
-                                   (``perf_replay``).
-Freed sublist hold (6.5)           Not built. A sublist is freed at its
-                                   write, which is safe because a dirty
-                                   sublist is never a lane.
-Kept minimums and clamp in the     Not built. The lower bound of dirty
-same pass (6.6)                    sublists by stale minimums and pushed
-                                   keys is built, so a clamp waits only when
-                                   the sublist of the smallest stale minimum
-                                   is dirty or an older operation pushes
-                                   under the clamped key. There is no kept
-                                   set, and the clamp takes a two-stage
-                                   minimum tree over the descriptor.
-Bound entry (4.2)                  Built. The bound is compared in the
-                                   slot choice when no listed entry can win,
-                                   and otherwise in the edit stage against
-                                   the winner's rank. A PUSH_DEQ whose bound
-                                   may still win in the edit stage inserts
-                                   its entry by a second pass
-                                   (``perf_replay``).
-EXTRACT option (4.2)               Not built in one pass. The request
-                                   issues twice from the request queue, as
-                                   an EXTRACT and then as the decision, and
-                                   the second issue raises ``perf_replay``.
-                                   The EXTRACT part sends no response. Its
-                                   result and head report are kept by held
-                                   entry and leave with the decision's
-                                   response, and the pair counts as one
-                                   operation of the held entry. The EXTRACT
-                                   part waits like a plain EXTRACT while an
-                                   older operation on the parent is in
-                                   flight.
+Stage-by-stage valid and hold      Built. Waits happen only at the port, in
+(6.1, 6.8)                         P and in W, and every one is counted.
+Same-parent operations one slot    Not built. Operations on one parent do
+apart (6.1)                        not overlap.
+Row encode and edit in one stage   Built.
+by masks (6.1)
+Held descriptors (6.2)             Partly built. Each operation in flight
+                                   has its own held entry (``HELD``, 16 by
+                                   default), which is updated by slot at
+                                   the end of W and written back.
+Dirty sublists, distance table,    Not built, and not needed while
+write buffer (6.3)                 operations on one parent do not overlap.
+Compare lanes and the pick in      Built, with six lanes. ``LANES`` is a
+chain order (6.3)                  fixed value of six, not a parameter.
+Fix-up operations (6.3)            Built as the repairs of 7.1, for every
+                                   borrow.
+Moved ids for EXTRACT (6.4)        Not needed. The location table is
+                                   written before a parent's next request
+                                   reads it.
+PUSH_DEQ and the EXTRACT option in Built.
+one pass (4.2, 6.4)
+Freed-sublist hold (6.5)           Not needed. A sublist is freed in W after
+                                   its last use.
+Kept minimums (6.6)                Not built. D finds the two smallest
+                                   minimum keys of the held descriptor, and
+                                   L the smallest key of each lane.
 Sorted key arrays (5)              Not built. The minimum key of an edited
-                                   row comes from a two-stage minimum tree
-                                   after the write, and rows are 4,096 bits.
-Rows registered only where they    Partly built. Three rows per operation
-land, are edited and wait (6.1)    are kept in hold registers for a stall of
-                                   the read stage, in hold registers for a
-                                   stall of the compare stage and in one
-                                   pipeline copy that the edit reads, and
-                                   three edited rows wait for the write,
-                                   and one edited row waits in the write
-                                   buffer, so thirteen rows sit in flops.
-                                   One stall signal holds every stage.
-Ready without a parent lookup      Built, with the bucket counts above.
-(6.2)
+                                   row is found in W, and rows are 4,096
+                                   bits at 64 entries.
 Pushed-id bits for EXTRACT (5)     Built.
-Parameters ``LANES`` and ``KEPT``  Not present.
 ================================== ==========================================
+
+The minimum searches of D, L and W and the slot update of W are chains of
+compares in one stage and have not been timed.
 
 7.3 Measured rate
 -----------------
 
-make rate-olist gives the operation rates in the following table for the
-engine that serializes each parent, for the engine with held descriptors
-and one clean lane, for that engine with the stale-minimum bound and the
-hold of operations sent back to issue, for that engine with PUSH_DEQ in one
-pass, for that engine with the eight-way minimum trees, the row encode and
-edit in one stage and the issue of operations sent back one cycle before
-the older operation's last stage (short loop), and for the present RTL,
-which adds the forwarded target row, the head-report rule of 7.1 and the
-tail of a full push sublist passed to the winner's sublist in one pass.
+make rate-olist gives the operation rates and stall counts in the
+following table. The counts are totals over the 8,000 operations of each
+stream.
 
-=================== ====== ========== ======== =========== ======== ===== =======
-Stream              Target Serialized One lane Stale bound One pass Short Present
-                                                                    loop
-=================== ====== ========== ======== =========== ======== ===== =======
-One parent, mixed   0.5    0.031      0.031    0.032       0.048    0.056 0.056
-One parent, clamp   0.5    0.048      0.048    0.050       0.050    0.091 0.091
-64 parents          1.0    0.383      0.614    0.631       0.631    0.791 0.791
-One parent, options 0.5                                             0.061 0.061
-=================== ====== ========== ======== =========== ======== ===== =======
+=================== ====== ===== ================= =============== ===========
+Stream              Target Rate  perf_hazard_stall perf_bank_stall perf_replay
+=================== ====== ===== ================= =============== ===========
+One parent, mixed   0.5    0.105 64,022            4,077           0
+One parent, clamp   0.5    0.111 63,992            0               0
+64 parents          1.0    0.687 3,637             0               0
+One parent, options 0.5    0.080 87,932            4,221           0
+=================== ====== ===== ================= =============== ===========
 
-The stall counters of the same runs are given in the following table as
-totals over the 8,000 operations of each stream.
-
-=================== ========== ================= =============== ===========
-Stream              Engine     perf_hazard_stall perf_bank_stall perf_replay
-=================== ========== ================= =============== ===========
-One parent, mixed   One pass   166,523           3,779           188
-One parent, mixed   Short loop 143,463           62              3,963
-One parent, mixed   Present    141,865           108             3,882
-One parent, clamp   One pass   159,958           0               0
-One parent, clamp   Short loop 87,963            0               0
-One parent, clamp   Present    87,963            0               0
-64 parents          One pass   6,241             0               0
-64 parents          Short loop 2,919             0               0
-64 parents          Present    2,919             0               0
-One parent, options Short loop 130,743           3,354           2,983
-One parent, options Target row 130,400           3,223           2,985
-One parent, options Present    130,120           3,223           2,964
-=================== ========== ================= =============== ===========
-
-The rows marked target row were measured before the tail of a full push
-sublist was passed to the winner's sublist in one pass. That change lowers
-perf_replay of the options stream by 21 and its hazard waits by 280, leaves
-the counts of the other streams as they were, and changes no rate in its
-third decimal. The forwarded target row also leaves the rates as they were.
-It removes only the wait on a dirty target, and the operations of these
-streams are still sent back by the other conditions of 7.1, chiefly a dirty
-neighbour of a full target and the barrier of an older PUSH_DEQ's second
-pass in the mixed stream and the clamp in the clamp-heavy stream, which the
-forwarded row does not cover.
-
-Before the decision options and the testbench's hold-back of ids whose
-removal is in flight were added, the same RTL pipeline gave 0.085 for the
-mixed stream with 188 second passes and 93,771 hazard waits. With both, the
-mixed stream takes 3,963 second passes and runs at 0.056. The rise comes
-from the hold-back, which turns seven of the stream's first 20 requests into
-DEQs and plain PUSHes and leaves five flows out of the list instead of three,
-so the sublist layout differs for the rest of the run. With the hold-back
-switched off on a testbench copy the engine gives 0.085 with 188 second
-passes again. The stream with both
-options on every refill (one-parent-options) runs at 0.061 with 2,983 second
-passes, most of them the second issue of the EXTRACT option. In the mixed
-stream half of the decisions are PUSH_DEQs whose pushed entry lands in
-another sublist than the winner, and before the options the 188 second
-passes were the cases listed in 7.1. Successive decisions take or push entries in the
-sublists at the boundaries of the same rank groups, and in the clamp-heavy
-stream a clamped decision follows a push under its key or a removal from
-the sublist holding the smallest key. In both streams nearly every
-operation therefore meets a dirty sublist, is sent back and waits for the
-older operation to finish, so the rate is set by the time from the summary
-stage to the last stage. The minimum trees, the shared encode and edit
-stage and the earlier issue cut that loop from about 20 cycles to about
-11, which is where the gain comes from. Both streams need the forwarded rows and kept minimums of
-section 6 to reach their targets. Over 64 parents the same loop sets how
-long a parent stays busy, so fewer requests meet an operation on their own
-parent.
+On one parent the rate is set by the nine cycles from A to the end of W
+and by the repairs, since an operation on the parent starts only when the
+one before it has been written back. The hazard waits are the cycles in
+which a request waits for its busy parent. The bank waits come from
+operations whose rows share a bank, in P for the reads and in W for the
+writes. Over 64 parents a request on a busy parent holds the port for the
+requests behind it.

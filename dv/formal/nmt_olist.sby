@@ -21,8 +21,8 @@ dec: depth 35
 abc bmc3
 
 [script]
-both: read_slang -DFORMAL --top nmt_olist_fv_harness -I . nmt_pkg.sv nmt_ram_1r1w.sv nmt_fifo_flop.sv nmt_fifo.sv nmt_olist_if.sv nmt_pool_if.sv nmt_pool.sv nmt_olist_min_tree.sv nmt_olist_desc_store.sv nmt_olist_arbiter.sv nmt_olist_rows.sv nmt_olist_edit.sv nmt_olist_desc_update.sv nmt_olist_held.sv nmt_olist_hazard.sv nmt_olist_order.sv nmt_olist_stages.sv nmt_olist_accept.sv nmt_olist_issue.sv nmt_olist_edit_stage.sv nmt_olist_writes.sv nmt_olist_finish.sv nmt_olist_row_path.sv nmt_olist.sv nmt_olist_fv_model.sv nmt_olist_fv_harness.sv
-dec: read_slang -DFORMAL --top nmt_olist_fv_harness -G MNT_EN=0 -G IDS=4 -G OFF_W=2 -I . nmt_pkg.sv nmt_ram_1r1w.sv nmt_fifo_flop.sv nmt_fifo.sv nmt_olist_if.sv nmt_pool_if.sv nmt_pool.sv nmt_olist_min_tree.sv nmt_olist_desc_store.sv nmt_olist_arbiter.sv nmt_olist_rows.sv nmt_olist_edit.sv nmt_olist_desc_update.sv nmt_olist_held.sv nmt_olist_hazard.sv nmt_olist_order.sv nmt_olist_stages.sv nmt_olist_accept.sv nmt_olist_issue.sv nmt_olist_edit_stage.sv nmt_olist_writes.sv nmt_olist_finish.sv nmt_olist_row_path.sv nmt_olist.sv nmt_olist_fv_model.sv nmt_olist_fv_harness.sv
+both: read_slang -DFORMAL --top nmt_olist_fv_harness -I . nmt_pkg.sv nmt_ram_1r1w.sv nmt_fifo_flop.sv nmt_fifo.sv nmt_olist_if.sv nmt_pool_if.sv nmt_pool.sv nmt_olist_desc_store.sv nmt_olist_arbiter.sv nmt_olist_summary.sv nmt_olist_lane_compare.sv nmt_olist_lanes.sv nmt_olist_lane_edit.sv nmt_olist_pick.sv nmt_olist_write.sv nmt_olist.sv nmt_olist_fv_model.sv nmt_olist_fv_harness.sv
+dec: read_slang -DFORMAL --top nmt_olist_fv_harness -G MNT_EN=0 -G IDS=4 -G OFF_W=2 -I . nmt_pkg.sv nmt_ram_1r1w.sv nmt_fifo_flop.sv nmt_fifo.sv nmt_olist_if.sv nmt_pool_if.sv nmt_pool.sv nmt_olist_desc_store.sv nmt_olist_arbiter.sv nmt_olist_summary.sv nmt_olist_lane_compare.sv nmt_olist_lanes.sv nmt_olist_lane_edit.sv nmt_olist_pick.sv nmt_olist_write.sv nmt_olist.sv nmt_olist_fv_model.sv nmt_olist_fv_harness.sv
 prep -flatten -top nmt_olist_fv_harness
 memory_map
 opt -fast
@@ -36,22 +36,14 @@ opt -fast
 ../../rtl/if/nmt_pool_if.sv
 ../../rtl/olist/nmt_olist_types.svh
 ../../rtl/olist/nmt_pool.sv
-../../rtl/olist/nmt_olist_min_tree.sv
 ../../rtl/olist/nmt_olist_desc_store.sv
 ../../rtl/olist/nmt_olist_arbiter.sv
-../../rtl/olist/nmt_olist_rows.sv
-../../rtl/olist/nmt_olist_edit.sv
-../../rtl/olist/nmt_olist_desc_update.sv
-../../rtl/olist/nmt_olist_held.sv
-../../rtl/olist/nmt_olist_hazard.sv
-../../rtl/olist/nmt_olist_order.sv
-../../rtl/olist/nmt_olist_stages.sv
-../../rtl/olist/nmt_olist_accept.sv
-../../rtl/olist/nmt_olist_issue.sv
-../../rtl/olist/nmt_olist_edit_stage.sv
-../../rtl/olist/nmt_olist_writes.sv
-../../rtl/olist/nmt_olist_finish.sv
-../../rtl/olist/nmt_olist_row_path.sv
+../../rtl/olist/nmt_olist_summary.sv
+../../rtl/olist/nmt_olist_lane_compare.sv
+../../rtl/olist/nmt_olist_lanes.sv
+../../rtl/olist/nmt_olist_lane_edit.sv
+../../rtl/olist/nmt_olist_pick.sv
+../../rtl/olist/nmt_olist_write.sv
 ../../rtl/olist/nmt_olist.sv
 nmt_olist_fv_model.sv
 nmt_olist_fv_harness.sv

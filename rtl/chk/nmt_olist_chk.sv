@@ -15,7 +15,7 @@ module nmt_olist_chk
     parameter int unsigned STAGES     = 24,
     parameter int unsigned DESC_W     = 64,
     parameter int unsigned ROW_ADDR_W = 6,
-    parameter int unsigned HELD_W     = 4
+    parameter int unsigned LANES      = 6
 ) (
     input logic clk,
     input logic rst_n,
@@ -51,23 +51,27 @@ module nmt_olist_chk
     input logic                                                   finish_en,
     input logic         [                           PARENT_W-1:0] finish_parent,
     input logic         [    $clog2(ENTRIES * SLOTS / 2 + 1)-1:0] finish_total,
+    input logic                                                   repair_pending,
     input logic                                                   walk_active,
     input logic                                                   desc_wr_en,
     input logic         [$clog2((PARENTS < 2) ? 2 : PARENTS)-1:0] desc_wr_addr,
     input logic         [                             DESC_W-1:0] desc_wr_data,
     input logic         [                              BANKS-1:0] bank_wr_en,
-    input logic         [                         ROW_ADDR_W-1:0] bank_wr_addr [BANKS],
-    input olist_entry_t [                            ENTRIES-1:0] bank_wr_data [BANKS],
+    input logic         [                         ROW_ADDR_W-1:0] bank_wr_addr  [BANKS],
+    input olist_entry_t [                            ENTRIES-1:0] bank_wr_data  [BANKS],
 
-    // Forwarded target rows
-    input logic                                                 land_valid,
-    input logic [                                          1:0] land_source,
-    input logic [((POOL_SIZE > 1) ? $clog2(POOL_SIZE) : 1)-1:0] land_ptr,
-    input logic [                                   HELD_W-1:0] land_held,
-    input logic                                                 source_valid,
-    input logic [((POOL_SIZE > 1) ? $clog2(POOL_SIZE) : 1)-1:0] source_ptr,
-    input logic [                                   HELD_W-1:0] source_held,
-    input logic                                                 source_freed
+    // Sublists taken from the pool and returned to it
+    input logic                                                 alloc_take,
+    input logic [((POOL_SIZE > 1) ? $clog2(POOL_SIZE) : 1)-1:0] alloc_ptr,
+    input logic                                                 free_valid,
+    input logic [((POOL_SIZE > 1) ? $clog2(POOL_SIZE) : 1)-1:0] free_ptr,
+
+    // Lanes compared in the pick stage
+    input logic                                                         lane_stage_valid,
+    input logic         [                                    LANES-1:0] lane_valid,
+    input logic         [((POOL_SIZE > 1) ? $clog2(POOL_SIZE) : 1)-1:0] lane_ptr        [LANES],
+    input logic         [                        $clog2(ENTRIES+1)-1:0] lane_count      [LANES],
+    input olist_entry_t [                                  ENTRIES-1:0] lane_rows       [LANES]
 );
 
   localparam int unsigned LIST_MAX = ENTRIES * SLOTS / 2;
@@ -204,7 +208,8 @@ module nmt_olist_chk
   else $error("parent %0d written back with a stale summary", desc_wr_addr);
 
   a_adjacent :
-  assert property (@(posedge clk) disable iff (!rst_n) write_back |-> no_adjacent_partial)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_back && !repair_pending |-> no_adjacent_partial)
   else $error("parent %0d has two adjacent partly full sublists", desc_wr_addr);
 
   a_total :
@@ -366,12 +371,13 @@ module nmt_olist_chk
   else $error("head report without a matching response");
 
   // A bound makes every decision on an empty list return it, and a
-  // PUSH_DEQ always holds its own pushed entry.
+  // PUSH_DEQ always holds its own pushed entry. The count is the one
+  // before the request, so an extract option may have taken the last entry.
   a_deq_returns :
   assert property (@(posedge clk) disable iff (!rst_n)
       rsp_valid && rsp_op == OL_DEQ && rsp_status == OLS_EMPTY |-> total_of(
       rsp_parent
-  ) == '0)
+  ) == TOTAL_W'(rsp_ext_status == OLS_OK))
   else $error("DEQ on parent %0d with entries returned EMPTY", rsp_parent);
 
   a_push_deq_returns :
@@ -380,30 +386,96 @@ module nmt_olist_chk
   else $error("PUSH_DEQ returned EMPTY");
 
   // --------------------------------------------------------------------------
-  // Forwarded target rows
+  // Compared rows and sublist ownership
   // --------------------------------------------------------------------------
-  // A forwarded row comes from the operation two, three or four stages
-  // ahead, which holds the same sublist of the same parent as its target.
-  a_forward_source :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      land_valid && land_source != '0 |-> source_valid && source_ptr == land_ptr &&
-      source_held == land_held)
-  else $error("forwarded row from stage %0d does not hold sublist %0d", land_source, land_ptr);
+  // Every lane holds the newest written contents of its sublist when it is
+  // compared, and no lane holds a sublist that another lane holds.
+  logic rows_current;
+  logic lanes_distinct;
 
-  // A forwarded sublist is never emptied by the operation it comes from.
-  a_forward_live :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      land_valid && land_source != '0 |-> !source_freed)
-  else $error("forwarded row of sublist %0d, which its source freed", land_ptr);
+  always_comb begin
+    row_t shadow;
+    rows_current   = 1'b1;
+    lanes_distinct = 1'b1;
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      shadow = rows_q[lane_ptr[lane]];
+      if (lane_valid[lane]) begin
+        for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+          if (entry < int'(lane_count[lane]) && shadow[entry] != lane_rows[lane][entry]) begin
+            rows_current = 1'b0;
+          end
+        end
+        for (int unsigned other = 0; other < lane; other++) begin
+          if (lane_valid[other] && lane_ptr[other] == lane_ptr[lane]) begin
+            lanes_distinct = 1'b0;
+          end
+        end
+      end
+    end
+  end
 
-  c_forward_write :
-  cover property (@(posedge clk) disable iff (!rst_n) land_valid && land_source == 2'd1);
+  a_row_current :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_stage_valid |-> rows_current)
+  else $error("a lane compares a row older than the newest write of its sublist");
 
-  c_forward_buffer :
-  cover property (@(posedge clk) disable iff (!rst_n) land_valid && land_source == 2'd2);
+  a_lanes_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_stage_valid |-> lanes_distinct)
+  else $error("two lanes hold one sublist");
 
-  c_forward_ram :
-  cover property (@(posedge clk) disable iff (!rst_n) land_valid && land_source == 2'd3);
+  // A sublist is free, or taken and in at most one chain. A freed pointer
+  // is never in a chain written back after its free.
+  logic [POOL_SIZE-1:0] free_q;
+  logic [POOL_SIZE-1:0] owned_q;
+  logic [ PARENT_W-1:0] owner_q      [POOL_SIZE];
+  logic                 chains_apart;
+
+  always_comb begin
+    chains_apart = 1'b1;
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      if (USED_W'(slot) < desc.used) begin
+        if (free_q[desc.slot[slot].ptr] ||
+            (owned_q[desc.slot[slot].ptr] &&
+             32'(owner_q[desc.slot[slot].ptr]) != 32'(desc_wr_addr))) begin
+          chains_apart = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      free_q  <= '1;
+      owned_q <= '0;
+    end else begin
+      if (alloc_take) begin
+        free_q[alloc_ptr] <= 1'b0;
+      end
+      if (free_valid) begin
+        free_q[free_ptr]  <= 1'b1;
+        owned_q[free_ptr] <= 1'b0;
+      end
+      if (write_back) begin
+        for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+          if (USED_W'(slot) < desc.used) begin
+            owned_q[desc.slot[slot].ptr] <= 1'b1;
+            owner_q[desc.slot[slot].ptr] <= PARENT_W'(desc_wr_addr);
+          end
+        end
+      end
+    end
+  end
+
+  a_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_take |-> free_q[alloc_ptr])
+  else $error("sublist %0d taken from the pool while in use", alloc_ptr);
+
+  a_free_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) free_valid |-> !free_q[free_ptr])
+  else $error("sublist %0d freed twice", free_ptr);
+
+  a_chains_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) write_back |-> chains_apart)
+  else $error("parent %0d holds a sublist that is free or in another chain", desc_wr_addr);
 
   // --------------------------------------------------------------------------
   // Progress
@@ -450,52 +522,54 @@ bind nmt_olist nmt_olist_chk #(
     .STAGES    (STAGES),
     .DESC_W    ($bits(desc_t)),
     .ROW_ADDR_W(ROW_ADDR_W),
-    .HELD_W    (HELD_W)
+    .LANES     (LANES)
 ) u_olist_chk (
-    .clk            (bus.clk),
-    .rst_n          (bus.rst_n),
-    .dec_valid      (bus.dec_valid),
-    .dec_ready      (bus.dec_ready),
-    .dec_op         (bus.dec_op),
-    .dec_parent     (bus.dec_parent),
-    .dec_entry      (bus.dec_entry),
-    .dec_key        (bus.dec_key),
-    .dec_bound_valid(bus.dec_bound_valid),
-    .mnt_valid      (bus.mnt_valid),
-    .mnt_ready      (bus.mnt_ready),
-    .mnt_op         (bus.mnt_op),
-    .mnt_parent     (bus.mnt_parent),
-    .mnt_entry      (bus.mnt_entry),
-    .mnt_key        (bus.mnt_key),
-    .rsp_valid      (bus.rsp_valid),
-    .rsp_op         (bus.rsp_op),
-    .rsp_parent     (bus.rsp_parent),
-    .rsp_status     (bus.rsp_status),
-    .rsp_bound      (bus.rsp_bound),
-    .rsp_ext_status (bus.rsp_ext_status),
-    .rsp_entry_id   (bus.rsp_entry.id),
-    .rsp_ext_id     (bus.rsp_ext_entry.id),
-    .head_valid     (bus.head_valid),
-    .head_parent    (bus.head_parent),
-    .init_done      (bus.init_done),
-    .advance        (advance),
-    .finish_en      (finish_valid),
-    .finish_parent  (pipe[ST_FINISH].parent),
-    .finish_total   (total_after),
-    .walk_active    (walk_active_q),
-    .desc_wr_en     (desc_wr_en),
-    .desc_wr_addr   (desc_wr_addr),
-    .desc_wr_data   (desc_wr_data),
-    .bank_wr_en     (bank_wr_en),
-    .bank_wr_addr   (bank_wr_addr),
-    .bank_wr_data   (bank_wr_data),
-    .land_valid     (pipe[ST_ROW_LAND].valid),
-    .land_source    (pipe[ST_ROW_LAND].fwd_source),
-    .land_ptr       (pipe[ST_ROW_LAND].ptr_target),
-    .land_held      (pipe[ST_ROW_LAND].held),
-    .source_valid   (pipe[ST_WRITE+int'(pipe[ST_ROW_LAND].fwd_source)-1].valid),
-    .source_ptr     (pipe[ST_WRITE+int'(pipe[ST_ROW_LAND].fwd_source)-1].ptr_target),
-    .source_held    (pipe[ST_WRITE+int'(pipe[ST_ROW_LAND].fwd_source)-1].held),
-    .source_freed   (pipe[ST_WRITE+int'(pipe[ST_ROW_LAND].fwd_source)-1].target_freed)
+    .clk             (bus.clk),
+    .rst_n           (bus.rst_n),
+    .dec_valid       (bus.dec_valid),
+    .dec_ready       (bus.dec_ready),
+    .dec_op          (bus.dec_op),
+    .dec_parent      (bus.dec_parent),
+    .dec_entry       (bus.dec_entry),
+    .dec_key         (bus.dec_key),
+    .dec_bound_valid (bus.dec_bound_valid),
+    .mnt_valid       (bus.mnt_valid),
+    .mnt_ready       (bus.mnt_ready),
+    .mnt_op          (bus.mnt_op),
+    .mnt_parent      (bus.mnt_parent),
+    .mnt_entry       (bus.mnt_entry),
+    .mnt_key         (bus.mnt_key),
+    .rsp_valid       (bus.rsp_valid),
+    .rsp_op          (bus.rsp_op),
+    .rsp_parent      (bus.rsp_parent),
+    .rsp_status      (bus.rsp_status),
+    .rsp_bound       (bus.rsp_bound),
+    .rsp_ext_status  (bus.rsp_ext_status),
+    .rsp_entry_id    (bus.rsp_entry.id),
+    .rsp_ext_id      (bus.rsp_ext_entry.id),
+    .head_valid      (bus.head_valid),
+    .head_parent     (bus.head_parent),
+    .init_done       (bus.init_done),
+    .advance         (progress),
+    .finish_en       (wb_valid),
+    .finish_parent   (wb_parent),
+    .finish_total    (wb_desc.total),
+    .repair_pending  (wb_repair),
+    .walk_active     (walk_active_q),
+    .desc_wr_en      (desc_wr_en),
+    .desc_wr_addr    (desc_wr_addr),
+    .desc_wr_data    (desc_wr_data),
+    .bank_wr_en      (bank_wr_en),
+    .bank_wr_addr    (bank_wr_addr),
+    .bank_wr_data    (bank_wr_data),
+    .alloc_take      (pool_bus.alloc_take),
+    .alloc_ptr       (pool_bus.alloc_ptr),
+    .free_valid      (pool_bus.free_valid),
+    .free_ptr        (pool_bus.free_ptr),
+    .lane_stage_valid(x_valid),
+    .lane_valid      (x_lane_valid),
+    .lane_ptr        (x_lane_ptr),
+    .lane_count      (x_lane_count),
+    .lane_rows       (x_lane_rows)
 );
 `endif

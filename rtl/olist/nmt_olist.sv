@@ -43,41 +43,14 @@ module nmt_olist
   if (BANKS < 2 || (1 << BANK_W) != BANKS) begin : g_banks_check
     $error("nmt_olist: BANKS must be a power of two and at least 2");
   end
-  if (HEAD_N < 1 || HEAD_N > ENTRIES) begin : g_head_check
-    $error("nmt_olist: HEAD_N must be between 1 and ENTRIES");
+  if (HEAD_N < 1 || HEAD_N >= ENTRIES) begin : g_head_check
+    $error("nmt_olist: HEAD_N must be at least 1 and below ENTRIES");
   end
   if (PARENTS > (1 << PARENT_W)) begin : g_parents_check
     $error("nmt_olist: PARENTS does not fit PARENT_W");
   end
   if (HELD < 2 || (1 << HELD_W) != HELD) begin : g_held_check
     $error("nmt_olist: HELD must be a power of two and at least 2");
-  end
-
-  // --------------------------------------------------------------------------
-  // Pipeline control
-  // --------------------------------------------------------------------------
-  localparam int unsigned DESC_STAGES = ST_PLAN - ST_SUMMARY + 1;
-
-  op_t   pipe           [     STAGES];
-  op_t   next_op        [     STAGES];
-  desc_t desc_q         [DESC_STAGES];
-  op_t   issue_op;
-  logic  advance;
-  logic  advance_q;
-  logic  stall_row_read;
-  logic  stall_write;
-  logic  stall_alloc;
-  logic  plan_hazard;
-  logic  squash;
-
-  assign advance = !(stall_row_read || stall_write || stall_alloc);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      advance_q <= 1'b0;
-    end else begin
-      advance_q <= advance;
-    end
   end
 
   // --------------------------------------------------------------------------
@@ -114,219 +87,186 @@ module nmt_olist
   assign bus.init_done = rst_n && init_done_q;
 
   // --------------------------------------------------------------------------
-  // Request acceptance
+  // Stage A: port choice
   // --------------------------------------------------------------------------
-  logic [       HIST-1:0] order_used;
-  logic [$bits(op_t)-1:0] order_records  [HIST];
-  logic                   take_dec;
-  logic                   take_mnt;
-  logic                   req_queued;
-  op_t                    req_head;
-  logic                   req_split;
-  logic                   req_joined;
-  logic                   replay_valid_q;
-  op_t                    replay_q;
-  logic                   issue_new;
+  logic                       h_ready;
+  logic        [    HELD-1:0] held_used_q;
+  logic                       held_any_free;
+  held_index_t                held_free;
+  logic        [ PARENTS-1:0] busy_q;
+  logic                       repair_valid;
+  logic        [PARENT_W-1:0] repair_parent;
+  logic                       repair_take;
+  logic                       pick_mnt;
+  logic                       port_enable;
+  logic                       take_dec;
+  logic                       take_mnt;
+  logic                       accept;
+  olist_op_e                  pick_op;
+  logic        [PARENT_W-1:0] pick_parent;
+  logic                       pick_busy;
+  request_t                   a_req;
+  logic                       a_valid;
+  logic                       loc_known;
 
-  nmt_olist_accept #(
-      .PARENTS  (PARENTS),
-      .POOL_SIZE(POOL_SIZE),
-      .BANKS    (BANKS),
-      .ENTRIES  (ENTRIES),
-      .SLOTS    (SLOTS),
-      .LOC_EN   (LOC_EN),
-      .LOC_DEPTH(LOC_DEPTH),
-      .MNT_SHARE(MNT_SHARE),
-      .HELD     (HELD),
-      .PARENT_W (PARENT_W),
-      .TAG_W    (TAG_W),
-      .HEAD_N   (HEAD_N)
-  ) u_accept (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .init_done      (init_done_q),
-      .dec_valid      (bus.dec_valid),
-      .dec_op         (bus.dec_op),
-      .dec_parent     (bus.dec_parent),
-      .dec_tag        (bus.dec_tag),
-      .dec_entry      (bus.dec_entry),
-      .dec_key        (bus.dec_key),
-      .dec_bound_valid(bus.dec_bound_valid),
-      .dec_bound      (bus.dec_bound),
-      .dec_ext_valid  (bus.dec_ext_valid),
-      .dec_ext_id     (bus.dec_ext_id),
-      .mnt_valid      (bus.mnt_valid),
-      .mnt_op         (bus.mnt_op),
-      .mnt_parent     (bus.mnt_parent),
-      .mnt_tag        (bus.mnt_tag),
-      .mnt_entry      (bus.mnt_entry),
-      .mnt_key        (bus.mnt_key),
-      .take_dec       (take_dec),
-      .take_mnt       (take_mnt),
-      .order_used     (order_used),
-      .order_records  (order_records),
-      .issue          (issue_new),
-      .queued         (req_queued),
-      .queue_head     (req_head),
-      .queue_split    (req_split),
-      .queue_joined   (req_joined)
+  always_comb begin
+    held_any_free = 1'b0;
+    held_free     = '0;
+    for (int unsigned index = HELD; index > 0; index--) begin
+      if (!held_used_q[index-1]) begin
+        held_any_free = 1'b1;
+        held_free     = HELD_W'(index - 1);
+      end
+    end
+  end
+
+  assign pick_op     = pick_mnt ? bus.mnt_op : bus.dec_op;
+  assign pick_parent = pick_mnt ? bus.mnt_parent : bus.dec_parent;
+
+  always_comb begin
+    pick_busy = 1'b0;
+    for (int unsigned parent = 0; parent < PARENTS; parent++) begin
+      if (32'(pick_parent) == parent) begin
+        pick_busy = busy_q[parent];
+      end
+    end
+  end
+
+  // A repair takes the slot ahead of every request.
+  assign repair_take = init_done_q && repair_valid && h_ready && held_any_free;
+  assign port_enable = init_done_q && rst_n && h_ready && held_any_free && !repair_valid &&
+      !pick_busy;
+
+  nmt_olist_arbiter #(
+      .MNT_SHARE(MNT_SHARE)
+  ) u_arbiter (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .dec_valid(bus.dec_valid),
+      .mnt_valid(bus.mnt_valid),
+      .pick_mnt (pick_mnt),
+      .enable   (port_enable),
+      .take_dec (take_dec),
+      .take_mnt (take_mnt)
   );
 
+  assign accept        = take_dec || take_mnt;
+  assign a_valid       = accept || repair_take;
   assign bus.dec_ready = take_dec;
   assign bus.mnt_ready = take_mnt;
-  assign bus.perf_op   = take_dec || take_mnt;
+  assign bus.perf_op   = accept;
+
+  // Request record
+  always_comb begin
+    logic decision;
+    logic options;
+    a_req             = '0;
+    decision          = !pick_mnt;
+    a_req.op          = pick_op;
+    a_req.parent      = pick_parent;
+    a_req.tag         = pick_mnt ? bus.mnt_tag : bus.dec_tag;
+    a_req.held        = held_free;
+    a_req.entry       = pick_mnt ? bus.mnt_entry : bus.dec_entry;
+    a_req.key         = pick_mnt ? bus.mnt_key : bus.dec_key;
+    options           = decision && (pick_op == OL_DEQ || pick_op == OL_PUSH_DEQ);
+    a_req.bound_valid = options && bus.dec_bound_valid;
+    a_req.bound       = bus.dec_bound;
+    a_req.ext_valid   = options && bus.dec_ext_valid && LOC_EN;
+    a_req.ext_bad     = options && bus.dec_ext_valid && !LOC_EN;
+    a_req.ext_id      = (pick_op == OL_EXTRACT) ? a_req.entry.id : bus.dec_ext_id;
+    case (pick_op)
+      OL_PUSH:     a_req.kind = KIND_PUSH;
+      OL_DEQ:      a_req.kind = KIND_DEQ;
+      OL_PUSH_DEQ: a_req.kind = KIND_PUSH_DEQ;
+      OL_EXTRACT:  a_req.kind = LOC_EN ? KIND_EXTRACT : KIND_BAD;
+      OL_DEQ_HEAD: a_req.kind = KIND_DEQ_HEAD;
+      default:     a_req.kind = KIND_BAD;
+    endcase
+    if (repair_take) begin
+      a_req        = '0;
+      a_req.kind   = KIND_REPAIR;
+      a_req.parent = repair_parent;
+      a_req.held   = held_free;
+    end
+    a_req.loc_known = loc_known;
+  end
 
   // --------------------------------------------------------------------------
-  // Held descriptors
+  // Location table and pushed-id bits
   // --------------------------------------------------------------------------
-  localparam int unsigned REFS_W = $clog2(STAGES + HIST + 4);
-
-  logic                          held_hit;
-  held_index_t                   held_hit_index;
-  logic                          held_free;
-  held_index_t                   held_free_index;
-  held_index_t                   take_index;
-  logic                          held_done;
-  logic                          held_update;
-  desc_t                         held_rows       [HELD];
-  desc_t                         desc_land;
-  logic                          held_wb;
-  // Parent numbers past the descriptor depth do not occur.
+  logic                       loc_wr_en;
+  logic      [LOC_ADDR_W-1:0] loc_wr_addr;
+  ptr_t                       loc_wr_data;
+  ptr_t                       loc_rd_data;
+  // Ids past the location table depth do not occur.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic        [   PARENT_W-1:0] held_wb_parent;
+  entry_id_t                  loc_id;
   /* verilator lint_on UNUSEDSIGNAL */
-  desc_t                         held_wb_data;
-  desc_t                         desc_new;
-  logic                          desc_rd_en;
-  logic        [DESC_ADDR_W-1:0] desc_rd_addr;
+
+  assign loc_id = a_req.ext_id;
+
+  if (LOC_EN) begin : g_loc
+    logic [LOC_RAM_DEPTH-1:0] pushed_q;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        pushed_q <= '0;
+      end else if (loc_wr_en) begin
+        pushed_q[loc_wr_addr] <= 1'b1;
+      end
+    end
+
+    assign loc_known = pushed_q[LOC_ADDR_W'(loc_id)];
+
+    nmt_ram_1r1w #(
+        .WIDTH(PTR_W),
+        .DEPTH(LOC_RAM_DEPTH)
+    ) u_loc (
+        .clk    (clk),
+        .rd_en  (a_valid && rst_n),
+        .rd_addr(LOC_ADDR_W'(loc_id)),
+        .rd_data(loc_rd_data),
+        .wr_en  (loc_wr_en && rst_n),
+        .wr_addr(loc_wr_addr),
+        .wr_data(loc_wr_data)
+    );
+  end else begin : g_no_loc
+    // Without a location table the writes go nowhere.
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic loc_unused;
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign loc_unused  = loc_wr_en ^ (^loc_wr_addr) ^ (^loc_wr_data) ^ (^loc_id);
+    assign loc_known   = 1'b0;
+    assign loc_rd_data = '0;
+  end
+
+  // --------------------------------------------------------------------------
+  // Descriptor store
+  // --------------------------------------------------------------------------
+  logic                          desc_wr_en;
+  logic        [DESC_ADDR_W-1:0] desc_wr_addr;
+  desc_t                         desc_wr_data;
   desc_t                         desc_rd_data;
+  logic                          wb_valid;
+  logic        [   PARENT_W-1:0] wb_parent;
+  desc_t                         wb_desc;
+  logic                          last_valid;
+  logic        [   PARENT_W-1:0] last_parent;
+  held_index_t                   last_held;
+  desc_t                         last_desc;
+  logic                          last_repair;
 
-  assign take_index = held_hit ? held_hit_index : held_free_index;
-
-  nmt_olist_held #(
-      .HELD    (HELD),
-      .WIDTH   ($bits(desc_t)),
-      .PARENT_W(PARENT_W),
-      .REFS_W  (REFS_W)
-  ) u_held (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .find_parent (req_head.parent),
-      .find_hit    (held_hit),
-      .find_index  (held_hit_index),
-      .free_valid  (held_free),
-      .free_index  (held_free_index),
-      .take        (issue_new && !req_joined),
-      .take_new    (issue_new && !held_hit),
-      .take_index  (take_index),
-      .take_parent (req_head.parent),
-      .load_data   (desc_rd_data),
-      .done        (held_done),
-      .done_index  (pipe[ST_FINISH].held),
-      .update      (held_update),
-      .update_index(pipe[ST_FINISH].held),
-      .update_data (desc_new),
-      .rows        (held_rows),
-      .next_index  (pipe[ST_DESC_LAND].held),
-      .next_row    (desc_land),
-      .wb_en       (held_wb),
-      .wb_parent   (held_wb_parent),
-      .wb_data     (held_wb_data)
-  );
-
-  // A parent that is not held is read from the RAM when its first
-  // operation issues, and lands in its entry in the next cycle.
-  assign desc_rd_en   = issue_new && !held_hit;
-  assign desc_rd_addr = DESC_ADDR_W'(req_head.parent);
-
-  // --------------------------------------------------------------------------
-  // Issue
-  // --------------------------------------------------------------------------
-  logic issue_wait;
-
-  nmt_olist_issue #(
-      .PARENTS  (PARENTS),
-      .POOL_SIZE(POOL_SIZE),
-      .BANKS    (BANKS),
-      .ENTRIES  (ENTRIES),
-      .SLOTS    (SLOTS),
-      .LOC_DEPTH(LOC_DEPTH),
-      .HELD     (HELD),
-      .PARENT_W (PARENT_W),
-      .TAG_W    (TAG_W),
-      .HEAD_N   (HEAD_N)
-  ) u_issue (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .advance       (advance),
-      .plan_hazard   (plan_hazard),
-      .pipe          (pipe),
-      .replay_valid_q(replay_valid_q),
-      .replay_q      (replay_q),
-      .req_queued    (req_queued),
-      .req_head      (req_head),
-      .held_hit      (held_hit),
-      .held_free     (held_free),
-      .take_index    (take_index),
-      .squash        (squash),
-      .issue_new     (issue_new),
-      .issue_op      (issue_op),
-      .issue_wait    (issue_wait),
-      .order_used    (order_used),
-      .order_records (order_records)
-  );
-
-  // A request waits while earlier operations are issued again, while its
-  // parent has no entry, or while the plan stage drops the front stages.
-  assign bus.perf_hazard_stall = rst_n && init_done_q && (squash ||
-      ((bus.dec_valid || bus.mnt_valid) && !take_dec && !take_mnt) ||
-      issue_wait);
-
-  // --------------------------------------------------------------------------
-  // Pipeline registers
-  // --------------------------------------------------------------------------
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int unsigned stage = 0; stage < STAGES; stage++) begin
-        pipe[stage].valid <= 1'b0;
-      end
-    end else if (advance) begin
-      pipe[0] <= issue_op;
-      for (int unsigned stage = 1; stage < STAGES; stage++) begin
-        pipe[stage] <= next_op[stage-1];
-      end
-      // Operations sent back to issue leave the front stages.
-      if (squash) begin
-        pipe[ST_PLAN+1].valid <= 1'b0;
-        for (int unsigned stage = 1; stage <= ST_PLAN; stage++) begin
-          if (next_op[stage-1].kind != KIND_INSERT &&
-              next_op[stage-1].held == pipe[ST_PLAN].held) begin
-            pipe[stage].valid <= 1'b0;
-          end
-        end
-      end
+  always_comb begin
+    if (walk_active_q) begin
+      desc_wr_en   = 1'b1;
+      desc_wr_addr = walk_parent_q;
+      desc_wr_data = '0;
+    end else begin
+      desc_wr_en   = wb_valid;
+      desc_wr_addr = DESC_ADDR_W'(wb_parent);
+      desc_wr_data = wb_desc;
     end
   end
-
-  always_ff @(posedge clk) begin
-    if (advance) begin
-      desc_q[0] <= desc_land;
-      for (int unsigned stage = 1; stage < DESC_STAGES; stage++) begin
-        desc_q[stage] <= desc_q[stage-1];
-      end
-    end
-  end
-
-  // --------------------------------------------------------------------------
-  // Descriptor and location reads
-  // --------------------------------------------------------------------------
-  logic                    desc_wr_en;
-  logic  [DESC_ADDR_W-1:0] desc_wr_addr;
-  desc_t                   desc_wr_data;
-  ptr_t                    loc_land;
-  desc_t                   finish_desc;
-
-  assign finish_desc = held_rows[pipe[ST_FINISH].held];
 
   nmt_olist_desc_store #(
       .WIDTH($bits(desc_t)),
@@ -334,194 +274,139 @@ module nmt_olist
       .FLOPS(DESC_FLOPS)
   ) u_desc (
       .clk    (clk),
-      .rd_en  (desc_rd_en && rst_n),
-      .rd_addr(desc_rd_addr),
+      .rd_en  (a_valid && rst_n),
+      .rd_addr(DESC_ADDR_W'(a_req.parent)),
       .rd_data(desc_rd_data),
       .wr_en  (desc_wr_en && rst_n),
       .wr_addr(desc_wr_addr),
       .wr_data(desc_wr_data)
   );
 
-  // The location writes go nowhere in a list without a location table.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                  loc_wr_en;
-  logic [LOC_ADDR_W-1:0] loc_wr_addr;
-  ptr_t                  loc_wr_data;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // --------------------------------------------------------------------------
+  // Stage H: descriptor lands in its held entry
+  // --------------------------------------------------------------------------
+  logic        h_valid_q;
+  logic        h_fresh_q;
+  request_t    h_req_q;
+  ptr_t        h_loc_q;
+  ptr_t        h_loc;
+  logic        d_ready;
+  desc_t       held_rows_q  [HELD];
+  logic        wb_held_free;
+  held_index_t wb_held;
 
-  logic                  loc_known;
-
-  if (LOC_EN) begin : g_loc
-    ptr_t loc_rd_data;
-    ptr_t loc_hold_q;
-
-    nmt_ram_1r1w #(
-        .WIDTH(PTR_W),
-        .DEPTH(LOC_RAM_DEPTH)
-    ) u_loc (
-        .clk    (clk),
-        .rd_en  (pipe[ST_DESC_READ].valid && loc_known && rst_n),
-        .rd_addr(LOC_ADDR_W'(pipe[ST_DESC_READ].entry.id)),
-        .rd_data(loc_rd_data),
-        .wr_en  (loc_wr_en && rst_n),
-        .wr_addr(loc_wr_addr),
-        .wr_data(loc_wr_data)
-    );
-    assign loc_land = advance_q ? loc_rd_data : loc_hold_q;
-
-    always_ff @(posedge clk) begin
-      loc_hold_q <= loc_land;
-    end
-  end else begin : g_no_loc
-    assign loc_land = '0;
-  end
-
-  ptr_t loc_q;
+  assign h_ready = !h_valid_q || d_ready;
+  assign h_loc   = h_fresh_q ? loc_rd_data : h_loc_q;
 
   always_ff @(posedge clk) begin
-    if (advance) begin
-      loc_q <= loc_land;
+    if (!rst_n) begin
+      h_valid_q <= 1'b0;
+      h_fresh_q <= 1'b0;
+    end else begin
+      if (h_ready) begin
+        h_valid_q <= a_valid;
+      end
+      h_fresh_q <= h_ready && a_valid;
+    end
+  end
+
+  // A request may be accepted in the cycle in which its parent's
+  // descriptor is written back, and then the RAM read returns the old row,
+  // so the written-back row is taken instead.
+  logic  h_bypass_q;
+  desc_t h_bypass_desc_q;
+
+  always_ff @(posedge clk) begin
+    if (h_ready && a_valid) begin
+      h_req_q         <= a_req;
+      h_bypass_q      <= wb_valid && wb_parent == a_req.parent;
+      h_bypass_desc_q <= wb_desc;
+    end
+    if (h_fresh_q) begin
+      h_loc_q <= loc_rd_data;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (h_fresh_q) begin
+      held_rows_q[h_req_q.held] <= h_bypass_q ? h_bypass_desc_q : desc_rd_data;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_used_q <= '0;
+    end else begin
+      for (int unsigned index = 0; index < HELD; index++) begin
+        if (a_valid && held_free == HELD_W'(index)) begin
+          held_used_q[index] <= 1'b1;
+        end else if (wb_held_free && wb_held == HELD_W'(index)) begin
+          held_used_q[index] <= 1'b0;
+        end
+      end
     end
   end
 
   // --------------------------------------------------------------------------
-  // Summary and row compare stages
+  // Busy parents and repairs
   // --------------------------------------------------------------------------
-  // Exact count of a forwarded target, from the operation it comes from
-  count_t land_count;
-  row_t   edit_target;
-  row_t   write_rows  [2];
+  // A parent stays busy from its acceptance until its last write, and
+  // through the repairs that follow, so each operation reads a current
+  // descriptor and current rows. A repair is known in the last W cycle, so
+  // the busy mark then stays until the repair's own last cycle.
+  logic                wb_repair;
+  logic [PARENT_W-1:0] repair_out;
 
-  always_comb begin
-    case (pipe[ST_ROW_LAND].fwd_source)
-      FWD_WRITE:  land_count = pipe[ST_WRITE].target_count_new;
-      FWD_BUFFER: land_count = pipe[ST_WRITE+1].target_count_new;
-      FWD_RAM:    land_count = pipe[ST_WRITE+2].target_count_new;
-      default:    land_count = pipe[ST_ROW_LAND].count_target;
-    endcase
-  end
-
-  op_t  summary_next;
-  op_t  encode_next;
-  op_t  choose_next;
-  op_t  plan_next;
-  op_t  compare_next;
-  op_t  encode_row_next;
-  row_t compare_row;
-  row_t compare_push_row;
-
-  nmt_olist_stages #(
-      .PARENTS  (PARENTS),
-      .POOL_SIZE(POOL_SIZE),
-      .BANKS    (BANKS),
-      .ENTRIES  (ENTRIES),
-      .SLOTS    (SLOTS),
-      .LOC_DEPTH(LOC_DEPTH),
-      .HELD     (HELD),
-      .PARENT_W (PARENT_W),
-      .TAG_W    (TAG_W),
-      .HEAD_N   (HEAD_N)
-  ) u_stages (
-      .clk             (clk),
-      .advance         (advance),
-      .summary_in      (pipe[ST_SUMMARY]),
-      .summary_desc    (desc_q[0]),
-      .located_ptr     (loc_q),
-      .summary_out     (summary_next),
-      .encode_in       (pipe[ST_ENCODE]),
-      .encode_out      (encode_next),
-      .choose_in       (pipe[ST_CHOOSE]),
-      .choose_desc     (desc_q[ST_CHOOSE-ST_SUMMARY]),
-      .choose_out      (choose_next),
-      .plan_in         (pipe[ST_PLAN]),
-      .plan_desc       (desc_q[ST_PLAN-ST_SUMMARY]),
-      .plan_out        (plan_next),
-      .compare_in      (pipe[ST_ROW_CMP]),
-      .compare_count   (land_count),
-      .compare_row     (compare_row),
-      .compare_push_row(compare_push_row),
-      .compare_out     (compare_next),
-      .encode_row_in   (pipe[ST_ROW_ENC]),
-      .encode_row_out  (encode_row_next)
-  );
-
-  // Same-parent hazards
-  logic [SLOTS-1:0] dirty_early;
-  logic [SLOTS-1:0] grow_early;
-  logic             older_early;
-  logic             push_early;
-  logic             push_any_early;
-  logic             loc_risk;
-  logic [      1:0] plan_forward;
-
-  nmt_olist_hazard #(
-      .PARENTS  (PARENTS),
-      .POOL_SIZE(POOL_SIZE),
-      .BANKS    (BANKS),
-      .ENTRIES  (ENTRIES),
-      .SLOTS    (SLOTS),
-      .LOC_DEPTH(LOC_DEPTH),
-      .HELD     (HELD),
-      .PARENT_W (PARENT_W),
-      .TAG_W    (TAG_W),
-      .HEAD_N   (HEAD_N)
-  ) u_hazard (
-      .pipe        (pipe),
-      .replay_valid(replay_valid_q),
-      .replay      (replay_q),
-      .summary_desc(desc_q[0]),
-      .plan_desc   (desc_q[ST_PLAN-ST_SUMMARY]),
-      .dirty_early (dirty_early),
-      .grow_early  (grow_early),
-      .older_early (older_early),
-      .push_early  (push_early),
-      .push_any    (push_any_early),
-      .land_row    (compare_row),
-      .land_count  (land_count),
-      .edit_row    (edit_target),
-      .write_row   (write_rows[0]),
-      .plan_hazard (plan_hazard),
-      .plan_forward(plan_forward),
-      .loc_risk    (loc_risk)
-  );
-
-  op_t  edit_next;
-  row_t edit_target_row;
-  row_t edit_other_row;
-  row_t edit_spill_row;
-
-  always_comb begin
-    for (int unsigned stage = 0; stage < STAGES; stage++) begin
-      next_op[stage] = pipe[stage];
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      busy_q <= '0;
+    end else begin
+      for (int unsigned parent = 0; parent < PARENTS; parent++) begin
+        if (accept && 32'(pick_parent) == parent) begin
+          busy_q[parent] <= 1'b1;
+        end else if (last_valid && !last_repair && 32'(last_parent) == parent) begin
+          busy_q[parent] <= 1'b0;
+        end
+      end
     end
-    next_op[ST_DESC_READ].loc_known    = loc_known;
-    next_op[ST_DESC_READ].loc_risk     = loc_risk;
-    next_op[ST_SUMMARY]                = summary_next;
-    next_op[ST_SUMMARY].dirty_early    = dirty_early;
-    next_op[ST_SUMMARY].grow_early     = grow_early;
-    next_op[ST_SUMMARY].older_early    = older_early;
-    next_op[ST_SUMMARY].push_early     = push_early;
-    next_op[ST_SUMMARY].push_any_early = push_any_early;
-    next_op[ST_ENCODE]                 = encode_next;
-    next_op[ST_CHOOSE]                 = choose_next;
-    next_op[ST_PLAN]                   = plan_next;
-    next_op[ST_PLAN].fwd_source        = plan_forward;
-    next_op[ST_ROW_CMP]                = compare_next;
-    next_op[ST_EDIT]                   = edit_next;
   end
 
-  // --------------------------------------------------------------------------
-  // Sublist rows
-  // --------------------------------------------------------------------------
-  logic [     BANKS-1:0] bank_wr_en;
-  logic [ROW_ADDR_W-1:0] bank_wr_addr    [BANKS];
-  row_t                  bank_wr_data    [BANKS];
-  row_t                  edit_left;
-  row_t                  edit_right;
-  logic                  stall_row_write;
-  logic                  stall_loc_write;
+  // Each held entry adds at most one repair, so the queue never fills.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                      repair_in_ready;
+  logic [$clog2(HELD+1)-1:0] repair_level;
+  logic                      repair_full;
+  logic                      repair_empty;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  nmt_olist_row_path #(
+  nmt_fifo_flop #(
+      .WIDTH(PARENT_W),
+      .DEPTH(HELD)
+  ) u_repairs (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (wb_valid && wb_repair),
+      .in_ready (repair_in_ready),
+      .in_data  (wb_parent),
+      .out_valid(repair_valid),
+      .out_ready(repair_take),
+      .out_data (repair_out),
+      .level    (repair_level),
+      .full     (repair_full),
+      .empty    (repair_empty)
+  );
+
+  assign repair_parent = repair_out;
+
+  // --------------------------------------------------------------------------
+  // Stages D and E: summaries
+  // --------------------------------------------------------------------------
+  logic     e_valid;
+  request_t e_req;
+  summary_t e_sum;
+  logic     p_ready;
+
+  nmt_olist_summary #(
       .PARENTS  (PARENTS),
       .POOL_SIZE(POOL_SIZE),
       .BANKS    (BANKS),
@@ -532,127 +417,196 @@ module nmt_olist
       .PARENT_W (PARENT_W),
       .TAG_W    (TAG_W),
       .HEAD_N   (HEAD_N)
-  ) u_row_path (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .advance         (advance),
-      .advance_q       (advance_q),
-      .read_op         (pipe[ST_ROW_READ]),
-      .land_op         (pipe[ST_ROW_LAND]),
-      .write_op        (pipe[ST_WRITE]),
-      .edited_target   (edit_target_row),
-      .edited_other    (edit_other_row),
-      .edited_spill    (edit_spill_row),
-      .compare_row     (compare_row),
-      .compare_push_row(compare_push_row),
-      .edit_left       (edit_left),
-      .edit_target     (edit_target),
-      .edit_right      (edit_right),
-      .write_rows      (write_rows),
-      .read_stall      (stall_row_read),
-      .write_stall     (stall_row_write),
-      .bank_wr_en      (bank_wr_en),
-      .bank_wr_addr    (bank_wr_addr),
-      .bank_wr_data    (bank_wr_data)
+  ) u_summary (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (h_valid_q),
+      .in_ready (d_ready),
+      .in_req   (h_req_q),
+      .in_loc   (h_loc),
+      .held_rows(held_rows_q),
+      .out_valid(e_valid),
+      .out_ready(p_ready),
+      .out_req  (e_req),
+      .out_sum  (e_sum)
   );
 
   // --------------------------------------------------------------------------
-  // Edit
+  // Stages P, R and L: lanes, row reads and row compares
   // --------------------------------------------------------------------------
-  nmt_olist_edit_stage #(
+  logic        [     BANKS-1:0]              bank_rd_en;
+  logic        [ROW_ADDR_W-1:0]              bank_rd_addr     [  BANKS];
+  row_t                                      bank_rd_data     [  BANKS];
+  logic        [     BANKS-1:0]              bank_wr_en;
+  logic        [ROW_ADDR_W-1:0]              bank_wr_addr     [  BANKS];
+  row_t                                      bank_wr_data     [  BANKS];
+  logic                                      reserve_take;
+  logic                                      reserve_release;
+  logic        [     COUNT_W:0]              reserved_q;
+  logic                                      reserve_room;
+  logic                                      plan_bank_wait;
+  logic                                      plan_pool_wait;
+  row_t                                      row_buffer       [BUFFERS] [LANES];
+  logic                                      x_valid;
+  logic                                      x_ready;
+  request_t                                  x_req;
+  lane_t       [     LANES-1:0]              x_lanes;
+  logic        [  BUFFER_W-1:0]              x_buffer;
+  logic        [     LANES-1:0][ENTRIES-1:0] x_filled;
+  logic        [     LANES-1:0][ENTRIES-1:0] x_rank_after;
+  logic        [     LANES-1:0][ENTRIES-1:0] x_eligible;
+  logic        [     LANES-1:0][ENTRIES-1:0] x_id_match;
+  logic        [     LANES-1:0][ENTRIES-1:0] x_bound_before;
+  key_t        [     LANES-1:0]              x_lane_min;
+  logic        [     LANES-1:0]              x_lane_min_valid;
+  logic        [   TOTAL_W-1:0]              x_total;
+  logic        [    USED_W-1:0]              x_used;
+  slot_index_t                               x_push_slot;
+
+  assign reserve_room = COUNT_W'(reserved_q) < pool_bus.free_count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reserved_q <= '0;
+    end else begin
+      reserved_q <= reserved_q + (COUNT_W + 1)'(reserve_take) - (COUNT_W + 1)'(reserve_release);
+    end
+  end
+
+  nmt_olist_lanes #(
       .PARENTS  (PARENTS),
       .POOL_SIZE(POOL_SIZE),
       .BANKS    (BANKS),
       .ENTRIES  (ENTRIES),
       .SLOTS    (SLOTS),
-      .LOC_EN   (LOC_EN),
       .LOC_DEPTH(LOC_DEPTH),
       .HELD     (HELD),
       .PARENT_W (PARENT_W),
       .TAG_W    (TAG_W),
       .HEAD_N   (HEAD_N)
-  ) u_edit_stage (
-      .advance    (advance),
-      .edit_in    (encode_row_next),
-      .row_left   (edit_left),
-      .row_target (edit_target),
-      .row_right  (edit_right),
-      .alloc_ready(pool_bus.alloc_ready),
-      .alloc_ptr  (pool_bus.alloc_ptr),
-      .alloc_take (pool_bus.alloc_take),
-      .alloc_avoid(pool_bus.alloc_avoid),
-      .alloc_stall(stall_alloc),
-      .edit_out   (edit_next),
-      .target_row (edit_target_row),
-      .other_row  (edit_other_row),
-      .spill_row  (edit_spill_row)
+  ) u_lanes (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .in_valid          (e_valid),
+      .in_ready          (p_ready),
+      .in_req            (e_req),
+      .in_sum            (e_sum),
+      .held_rows         (held_rows_q),
+      .reserve_room      (reserve_room),
+      .reserve_take      (reserve_take),
+      .bank_wait         (plan_bank_wait),
+      .pool_wait         (plan_pool_wait),
+      .bank_rd_en        (bank_rd_en),
+      .bank_rd_addr      (bank_rd_addr),
+      .bank_rd_data      (bank_rd_data),
+      .row_buffer        (row_buffer),
+      .out_valid         (x_valid),
+      .out_ready         (x_ready),
+      .out_req           (x_req),
+      .out_lanes         (x_lanes),
+      .out_buffer        (x_buffer),
+      .out_filled        (x_filled),
+      .out_rank_after    (x_rank_after),
+      .out_eligible      (x_eligible),
+      .out_id_match      (x_id_match),
+      .out_bound_before  (x_bound_before),
+      .out_lane_min      (x_lane_min),
+      .out_lane_min_valid(x_lane_min_valid),
+      .out_total         (x_total),
+      .out_used          (x_used),
+      .out_push_slot     (x_push_slot)
   );
 
   // --------------------------------------------------------------------------
-  // Location writes and frees
+  // Stage X: pick, structure and row edits
   // --------------------------------------------------------------------------
-  nmt_olist_writes #(
+  logic      w_ready;
+  logic      w_valid;
+  w_record_t w_rec;
+  row_t      w_rows    [LANES];
+  row_t      w_new_row;
+
+  nmt_olist_pick #(
       .PARENTS  (PARENTS),
       .POOL_SIZE(POOL_SIZE),
       .BANKS    (BANKS),
       .ENTRIES  (ENTRIES),
       .SLOTS    (SLOTS),
-      .LOC_EN   (LOC_EN),
       .LOC_DEPTH(LOC_DEPTH),
       .HELD     (HELD),
       .PARENT_W (PARENT_W),
       .TAG_W    (TAG_W),
       .HEAD_N   (HEAD_N)
-  ) u_writes (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .advance    (advance),
-      .write_op   (pipe[ST_WRITE]),
-      .read_id    (pipe[ST_DESC_READ].entry.id),
-      .loc_wr_en  (loc_wr_en),
-      .loc_wr_addr(loc_wr_addr),
-      .loc_wr_data(loc_wr_data),
-      .loc_known  (loc_known),
-      .loc_stall  (stall_loc_write),
-      .free_valid (pool_bus.free_valid),
-      .free_ptr   (pool_bus.free_ptr)
+  ) u_pick (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .in_valid         (x_valid),
+      .in_ready         (x_ready),
+      .in_req           (x_req),
+      .in_lanes         (x_lanes),
+      .in_buffer        (x_buffer),
+      .in_filled        (x_filled),
+      .in_rank_after    (x_rank_after),
+      .in_eligible      (x_eligible),
+      .in_id_match      (x_id_match),
+      .in_bound_before  (x_bound_before),
+      .in_lane_min      (x_lane_min),
+      .in_lane_min_valid(x_lane_min_valid),
+      .in_total         (x_total),
+      .in_used          (x_used),
+      .in_push_slot     (x_push_slot),
+      .row_buffer       (row_buffer),
+      .alloc_ready      (pool_bus.alloc_ready),
+      .alloc_ptr        (pool_bus.alloc_ptr),
+      .alloc_take       (pool_bus.alloc_take),
+      .alloc_avoid      (pool_bus.alloc_avoid),
+      .reserve_release  (reserve_release),
+      .out_valid        (w_valid),
+      .out_ready        (w_ready),
+      .out_rec          (w_rec),
+      .out_rows         (w_rows),
+      .out_new_row      (w_new_row)
   );
 
-  assign stall_write = stall_row_write || stall_loc_write;
-
   // --------------------------------------------------------------------------
-  // Descriptor update and response
+  // Stage W: writes, descriptor, response
   // --------------------------------------------------------------------------
-  logic               finish_valid;
-  logic [TOTAL_W-1:0] total_after;
+  logic write_bank_wait;
 
-  nmt_olist_finish #(
+  nmt_olist_write #(
       .PARENTS  (PARENTS),
       .POOL_SIZE(POOL_SIZE),
       .BANKS    (BANKS),
       .ENTRIES  (ENTRIES),
       .SLOTS    (SLOTS),
-      .LOC_EN   (LOC_EN),
       .LOC_DEPTH(LOC_DEPTH),
       .HELD     (HELD),
       .PARENT_W (PARENT_W),
       .TAG_W    (TAG_W),
       .HEAD_N   (HEAD_N)
-  ) u_finish (
+  ) u_write (
       .clk           (clk),
       .rst_n         (rst_n),
-      .advance       (advance),
-      .write_op      (pipe[ST_WRITE]),
-      .write_rows    (write_rows),
-      .finish        (pipe[ST_FINISH]),
-      .finish_desc   (finish_desc),
-      .desc_new      (desc_new),
-      .held_done     (held_done),
-      .held_update   (held_update),
-      .finish_valid  (finish_valid),
-      .total_after   (total_after),
-      .replay_valid  (replay_valid_q),
-      .replay        (replay_q),
+      .in_valid      (w_valid),
+      .in_ready      (w_ready),
+      .in_rec        (w_rec),
+      .in_rows       (w_rows),
+      .in_new_row    (w_new_row),
+      .held_rows     (held_rows_q),
+      .bank_wr_en    (bank_wr_en),
+      .bank_wr_addr  (bank_wr_addr),
+      .bank_wr_data  (bank_wr_data),
+      .bank_wait     (write_bank_wait),
+      .loc_wr_en     (loc_wr_en),
+      .loc_wr_addr   (loc_wr_addr),
+      .loc_wr_data   (loc_wr_data),
+      .free_valid    (pool_bus.free_valid),
+      .free_ptr      (pool_bus.free_ptr),
+      .wb_valid      (last_valid),
+      .wb_parent     (last_parent),
+      .wb_held       (last_held),
+      .wb_desc       (last_desc),
+      .wb_repair     (last_repair),
       .rsp_valid     (bus.rsp_valid),
       .rsp_op        (bus.rsp_op),
       .rsp_parent    (bus.rsp_parent),
@@ -669,26 +623,46 @@ module nmt_olist
       .head_entry    (bus.head_entry)
   );
 
-  always_comb begin
-    desc_wr_en   = held_wb;
-    desc_wr_addr = DESC_ADDR_W'(held_wb_parent);
-    desc_wr_data = held_wb_data;
-    if (walk_active_q) begin
-      desc_wr_en   = 1'b1;
-      desc_wr_addr = walk_parent_q;
-      desc_wr_data = '0;
+  // The descriptor is written back one cycle after the last row write, so
+  // that a write-back never precedes the rows it describes.
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wb_valid <= 1'b0;
+    end else begin
+      wb_valid <= last_valid;
     end
   end
 
-  // --------------------------------------------------------------------------
-  // Performance events
-  // --------------------------------------------------------------------------
-  assign bus.perf_replay     = (replay_valid_q && advance) || (issue_new && req_split);
-  assign bus.perf_bank_stall = stall_row_read || stall_write;
+  always_ff @(posedge clk) begin
+    if (last_valid) begin
+      wb_parent <= last_parent;
+      wb_held   <= last_held;
+      wb_desc   <= last_desc;
+      wb_repair <= last_repair;
+    end
+  end
+
+  assign wb_held_free = wb_valid;
 
   // --------------------------------------------------------------------------
-  // Sublist pool
+  // Sublist RAM banks and pool
   // --------------------------------------------------------------------------
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+    nmt_ram_1r1w #(
+        .WIDTH($bits(row_t)),
+        .DEPTH(ROW_DEPTH)
+    ) u_rows (
+        .clk    (clk),
+        .rd_en  (bank_rd_en[bank] && rst_n),
+        .rd_addr(bank_rd_addr[bank]),
+        .rd_data(bank_rd_data[bank]),
+        .wr_en  (bank_wr_en[bank] && rst_n),
+        .wr_addr(bank_wr_addr[bank]),
+        .wr_data(bank_wr_data[bank])
+    );
+  end
+
   nmt_pool #(
       .POOL_SIZE(POOL_SIZE),
       .BANKS    (BANKS)
@@ -697,5 +671,41 @@ module nmt_olist
       .rst_n(rst_n),
       .bus  (pool_bus)
   );
+
+  // --------------------------------------------------------------------------
+  // Checker views
+  // --------------------------------------------------------------------------
+  // These feed only the bound checker.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic               progress;
+  logic   [LANES-1:0] x_lane_valid;
+  ptr_t               x_lane_ptr   [LANES];
+  count_t             x_lane_count [LANES];
+  row_t               x_lane_rows  [LANES];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign progress = a_valid || wb_valid || (bank_rd_en != '0) || (x_valid && x_ready) ||
+      !(h_valid_q || e_valid || x_valid || w_valid);
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      x_lane_valid[lane] = x_lanes[lane].valid;
+      x_lane_ptr[lane]   = x_lanes[lane].ptr;
+      x_lane_count[lane] = x_lanes[lane].count;
+      x_lane_rows[lane]  = row_buffer[x_buffer][lane];
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Performance events
+  // --------------------------------------------------------------------------
+  // Every cycle in which an offered request is not accepted raises one of
+  // the two wait counters.
+  logic offered;
+
+  assign offered               = init_done_q && (bus.dec_valid || bus.mnt_valid);
+  assign bus.perf_replay       = 1'b0;
+  assign bus.perf_bank_stall   = plan_bank_wait || plan_pool_wait || write_bank_wait;
+  assign bus.perf_hazard_stall = offered && !accept && !bus.perf_bank_stall;
 
 endmodule
