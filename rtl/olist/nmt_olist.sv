@@ -206,17 +206,31 @@ module nmt_olist
   assign loc_id = a_req.ext_id;
 
   if (LOC_EN) begin : g_loc
-    logic [LOC_RAM_DEPTH-1:0] pushed_q;
+    // Bits are kept in words so that the reset is a short loop.
+    localparam int unsigned BIT_W = (LOC_ADDR_W < 6) ? LOC_ADDR_W : 6;
+    localparam int unsigned WORDS = 1 << (LOC_ADDR_W - BIT_W);
+    localparam int unsigned WORD_IDX_W = (WORDS > 1) ? $clog2(WORDS) : 1;
+
+    logic [(1<<BIT_W)-1:0] pushed_q   [WORDS];
+    logic [WORD_IDX_W-1:0] set_word;
+    logic [WORD_IDX_W-1:0] read_word;
+    logic [LOC_ADDR_W-1:0] read_index;
+
+    assign set_word   = WORD_IDX_W'(loc_wr_addr >> BIT_W);
+    assign read_index = LOC_ADDR_W'(loc_id);
+    assign read_word  = WORD_IDX_W'(read_index >> BIT_W);
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        pushed_q <= '0;
+        for (int unsigned word = 0; word < WORDS; word++) begin
+          pushed_q[word] <= '0;
+        end
       end else if (loc_wr_en) begin
-        pushed_q[loc_wr_addr] <= 1'b1;
+        pushed_q[set_word][loc_wr_addr[BIT_W-1:0]] <= 1'b1;
       end
     end
 
-    assign loc_known = pushed_q[LOC_ADDR_W'(loc_id)];
+    assign loc_known = pushed_q[read_word][read_index[BIT_W-1:0]];
 
     nmt_ram_1r1w #(
         .WIDTH(PTR_W),
