@@ -231,8 +231,9 @@ test-olist-dirty-stream                 PUSH_DEQ stream on one parent over group
                                         more from the one before)
 test-olist-narrow-dirty-stream          The same at ``ENTRIES`` = 4 and ``SLOTS`` = 8
 test-olist-fixup                        A request that edits only the partly full first
-                                        sublist, then a decision one slot later whose winner
-                                        leaves a full sublist partly full beside a partly full
+                                        sublist, then one slot later a decision's winner, an
+                                        EXTRACT or a decision's EXTRACT option that leaves a
+                                        full sublist partly full beside a partly full
                                         neighbour that is not next to the first sublist, then
                                         a decision, EXTRACT, DEQ_HEAD or PUSH in the next
                                         slot and EXTRACTs of the neighbour's moved entry

@@ -1924,9 +1924,9 @@
   // partly full. Layout B: S0 partly full, S1 full, S2 partly full, S3 full
   // holding w, and at the shipped size a partly full S4. Request a edits S0
   // alone, so that S0 is the first lane of decision b one slot later, and
-  // only S1 is read beside it. Decision b takes w, and its full sublist then
-  // needs an entry from a partly full neighbour that was not read. Request c
-  // follows in the next slot.
+  // only S1 is read beside it. Request b removes w, and its full sublist
+  // then needs an entry from a partly full neighbour that was not read.
+  // Request c follows in the next slot.
   task automatic test_fixup(input int rounds);
     int p;
     int layout;
@@ -1992,11 +1992,14 @@
         default: put(DEC, make_request(OL_DEQ, p, 0, early + 5));
       endcase
 
-      // b: take w
-      case ((round / 6) % 3)
+      // b: remove w, as a decision's winner, by EXTRACT, or by the EXTRACT
+      // option of a decision that takes the first entry of S0
+      case ((round / 6) % 5)
         0: put(DEC, make_request(OL_DEQ, p, 0, early + 15));
         1: put_push(DEC, OL_PUSH_DEQ, p, layout_rank(p, count + tail) + 8, late, early + 15);
-        default: put(DEC, extract(make_request(OL_DEQ, p, 0, early + 15), id_at(p, keep + 1)));
+        2: put(DEC, extract(make_request(OL_DEQ, p, 0, early + 15), id_at(p, keep + 1)));
+        3: put(DEC, make_request(OL_EXTRACT, p, w, 0));
+        default: put(DEC, extract(make_request(OL_DEQ, p, 0, late + 200), w));
       endcase
 
       // c: one slot later
@@ -2018,7 +2021,10 @@
       put(DEC, make_request(OL_DEQ, p, 0, late + 200));
       after += 3;
       wait_quiet();
-      expect_back("decision whose borrow needs an unread neighbour", p, after, OLS_OK, w);
+      if ((round / 6) % 5 != 4) begin
+        expect_back("removal whose borrow needs an unread neighbour", p, after, OLS_OK, w);
+      end
+      if (olm_find(w) >= 0) fail($sformatf("round %0d: w %0d still listed", round, w));
       empty_parent(p);
     end
   endtask

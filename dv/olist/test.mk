@@ -58,8 +58,8 @@ $(OLIST_BUILD)/mock_%/Vnmt_olist_tb: $(OLIST_TB) $(OLIST_DV)/nmt_olist_mock.sv
 OLIST_WAIT_TESTS := \
   dirty-stream:reduced:dirty-stream:dirty-stream-bryony:+ops=3000+waits \
   narrow-dirty-stream:narrow:dirty-stream:narrow-dirty-stream-vetch:+ops=3000+waits \
-  fixup:reduced:fixup:fixup-tansy:+ops=24+waits \
-  narrow-fixup:narrow:fixup:narrow-fixup-sorrel:+ops=48+waits \
+  fixup:reduced:fixup:fixup-tansy:+ops=60+waits \
+  narrow-fixup:narrow:fixup:narrow-fixup-sorrel:+ops=60+waits \
   moved-extract:reduced:moved-extract:moved-extract-yarrow:+ops=36+waits \
   narrow-moved-extract:narrow:moved-extract:narrow-moved-extract-teasel:+ops=72+waits \
   freed-decision:reduced:freed-decision:freed-decision-burdock:+ops=24+waits \
