@@ -243,11 +243,11 @@ runs in make test and is reported there without failing the run.
    * - test-release-engine-group, test-release-engine-tenant
      - Fail. With the list engine RTL the unit takes only part of a
        one-group burst (1,024 flows, or 64 tenants, due in one ns) before
-       its due time, because successive pushes and DEQ_HEADs on one parent
-       stay serialized until forwarded rows exist, so the testbench reports
-       the entries it could not offer in time (806 of 1,024 flows and 4 of
-       64 tenants with the present engine, from 889 and 15) and the releases
-       that follow from them. The same bursts pass
+       its due time, because operations on one parent of the list engine
+       do not overlap and take nine cycles each, so the testbench reports
+       the entries it could not offer in time (767 of 1,024 flows and 1 of
+       64 tenants with the present engine) and the releases that follow
+       from them. The same bursts pass
        on the engine model (test-release-group, test-release-tenant) and at
        the top (test-top-release-flows, test-top-release-tenants). The
        releases that are made come in order.
@@ -295,7 +295,7 @@ runs in make test and is reported there without failing the run.
    * - List engine latency and the root
      - The engine specification allows a response up to 256 cycles after
        its request, but the root takes a decision's length N_VIS - 2 cycles
-       after the decision, and the tenant list answers in about 13 cycles.
+       after the decision, and an idle tenant list answers in 8 cycles.
        The margin is checked by an assertion in the root checker. The
        scheduler also relies on an idle engine accepting the class request
        in its decision cycle, which the engine specification does not
