@@ -429,3 +429,163 @@ way. The figures measured by ``make synth-unit-vtime`` and
 ``make synth-unit-shaper`` are given in Normanton-TM Synthesis and Timing,
 section 4. They were taken with two ports, and the three-port tag unit has
 not been synthesized.
+
+8. Ready weight unit
+====================
+
+8.1 Design
+----------
+
+nmt_ready_weight keeps the ready weight W_t of every tenant, the sigma_t in
+force for its virtual-time charges, and the weight w of every flow. A path
+that moves a flow between ready and not ready presents a signed change of
+W_t (+w when the flow becomes ready, -w when it stops, the difference of the
+new and old weight for a reweight). The unit adds the change to W_t and
+computes sigma_t = floor(2^40 / W_t) in a pipelined radix-4 divider, one per
+change port, with no divide operator. The widths and rounding follow the
+block specification: w = ceil(2^32 / w^-1) as a raw UQ16.16 value of 33 bits,
+W_t as 43 bits, and sigma_t as raw UQ9.24 of 33 bits. A W_t of zero gives a
+sigma_t of zero. A W_t from 1 to 128, which legal weights cannot form, gives
+the largest sigma_t, so the product sigma_t x W_t never exceeds 2^40.
+
+W_t and sigma_t are held in flops, because every change port and every sigma
+read needs its own access in every cycle. The flow weights are held in one
+1R1W RAM per weight read port, all written together through the one write
+port. The unit has no initialization walk: W_t and sigma_t clear in reset,
+and a flow weight is read only after the add that wrote it.
+
+8.2 Ports
+---------
+
+Every port is used in any cycle without a handshake. The ports of
+``nmt_ready_weight_if`` are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Signal
+     - Width
+     - Use
+   * - ``change_valid[p]``, ``change_tenant[p]``
+     - 1, 10
+     - One readiness change on port p in this cycle
+   * - ``change_delta[p]``
+     - 44
+     - Signed change of W_t, two's complement
+   * - ``weight_write_valid``, ``weight_write_flow``, ``weight_write_value``
+     - 1, 16, 33
+     - Flow weight written at an add or reweight
+   * - ``weight_read_valid[r]``, ``weight_read_flow[r]``
+     - 1, 16
+     - Flow weight read on port r
+   * - ``weight_read_value[r]``
+     - 33
+     - Weight read, valid in the cycle after the read
+   * - ``sigma_read_tenant[s]``
+     - 10
+     - Tenant whose sigma_t is read on port s
+   * - ``sigma_read_value[s]``
+     - 33
+     - sigma_t in force, in the same cycle
+
+The parameters and the port use planned for the scheduler paths are given in
+the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 10 66
+
+   * - Parameter
+     - Default
+     - Planned use
+   * - CHANGE_PORTS
+     - 4
+     - Port 0 event path, port 1 event path for a second tenant (a flow
+       moved while in service or waiting), port 2 release path, port 3
+       command path
+   * - WEIGHT_READS
+     - 2
+     - Read 0 event path, read 1 release path
+   * - SIGMA_READS
+     - 1
+     - Tenant charge of the decision path
+
+8.3 Latency, order and forwarding
+---------------------------------
+
+A change presented in cycle c is in force for sigma_t reads in cycle
+c + READY_SIGMA_LATENCY (23) and later, and for none before. The stages are
+given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Cycle
+     - Stage
+   * - c + 1
+     - Intake registers. Each port compares its tenant with the other ports
+       and adds the changes of its tenant in pairs.
+   * - c + 2
+     - The pair sums are added, so every port on one tenant holds the sum of
+       that tenant's changes of cycle c.
+   * - c + 3
+     - W_t is read, the sum added and W_t written, in one cycle. The lowest
+       port on each tenant starts its divider.
+   * - c + 4
+     - Divider input registers, then 3 x W_t.
+   * - c + 5 to c + 21
+     - Seventeen digit stages, two quotient bits each, from three trial
+       subtracts side by side.
+   * - c + 22
+     - Zero and saturation select, and the write of sigma_t.
+
+Several changes of one tenant in one cycle are summed before W_t is written,
+and they start one division. Changes in later cycles read the W_t written by
+earlier ones with no forwarding, because the read, the add and the write of
+W_t share one stage. Results leave the dividers in the order of their
+changes, so the sigma_t in force always belongs to the W_t of the newest
+change at least 23 cycles old. A weight read in the cycle of a write to the
+same flow returns the old weight.
+
+8.4 Checks and tests
+--------------------
+
+The bound checker nmt_ready_weight_chk asserts at every sigma_t write that
+sigma_t x W_t does not exceed 2^40, that sigma_t + 1 would exceed it for
+every W_t above 128, and that a zero W_t gives a zero sigma_t. It also
+asserts that no change takes W_t below zero and that one tenant gets at most
+one sigma_t write in a cycle. The tests are given in the following table.
+Each compares sigma_t read in every cycle with floor(2^40 / W_t) computed by
+the testbench from its own list of ready flows, with the latency applied.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Make target
+     - Cases
+   * - ``test-weight-random``, ``test-weight-random-full``
+     - Joins, leaves and reweights on every port, on four tenants and then
+       on all; reads at the edge of the latency window
+   * - ``test-weight-ports``
+     - Four ports on one tenant in one cycle, two pairs, changes that cancel,
+       and the same tenant in the next cycle
+   * - ``test-weight-extremes``
+     - W_t from 0 to 2^43 - 1 across the saturation edge, 145 (one flow at
+       the largest w^-1), 2^40 and 2^42 (1,024 flows of the largest weight),
+       built up and taken down by single flows
+   * - ``test-weight-long``
+     - One flow at the largest w^-1 for 2,000,000 frames, emptying and
+       refilling, charged with the sigma_t in force; the tenant virtual time
+       never passes the flow's finish tag
+   * - ``test-weight-weights``
+     - Flow weight writes and reads on both read ports, with reads in the
+       cycle of a write
+   * - ``test-weight-reset``
+     - Reset with changes in every stage, then traffic
+   * - ``test-weight-rounding``
+     - nmt_ctl_recip at w^-1 of 1, 2^32 - 1, 29,826,161 and its neighbours,
+       powers of two and random values: w = ceil(2^32 / w^-1) and
+       w x w^-1 >= 2^32

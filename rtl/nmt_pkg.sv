@@ -94,6 +94,17 @@ package nmt_pkg;
   localparam int unsigned BURST_W = 24;
   localparam int unsigned RELEASE_FRAC_W = INV_RATE_FRAC_W;
 
+  // Tenant virtual time advances by L x sigma_t with sigma_t = floor(2^K / W_t),
+  // where W_t sums the ready flows' weights w = ceil(2^32 / w^-1). Weights are
+  // raw UQ16.16 and sigma_t is raw UQ9.24, so K is 40. One ready flow at the
+  // largest w^-1 gives sigma_t near 452, one bit wider than a class sigma.
+  localparam int unsigned FLOW_WEIGHT_W = INV_WEIGHT_W + 1;
+  localparam int unsigned READY_WEIGHT_W = FLOW_WEIGHT_W + $clog2(MAX_CHILDREN);
+  localparam int unsigned READY_SIGMA_W = 33;
+  localparam int unsigned READY_SIGMA_FRAC_W = 24;
+  localparam int unsigned READY_SIGMA_K = 40;
+  localparam int unsigned READY_SIGMA_LATENCY = 23;
+
   typedef logic [TIME_W-1:0] time_t;
   typedef logic [TIME_NS_W-1:0] time_ns_t;
   typedef logic [TAG_W-1:0] tag_t;
@@ -101,6 +112,10 @@ package nmt_pkg;
   typedef logic [SIGMA_W-1:0] sigma_t;
   typedef logic [INV_RATE_W-1:0] inv_rate_t;
   typedef logic [RATE_W-1:0] rate_t;
+  typedef logic [FLOW_WEIGHT_W-1:0] flow_weight_t;
+  typedef logic [READY_WEIGHT_W-1:0] ready_weight_t;
+  typedef logic signed [READY_WEIGHT_W:0] weight_delta_t;
+  typedef logic [READY_SIGMA_W-1:0] ready_sigma_t;
 
   // --------------------------------------------------------------------------
   // Visibility and decision timing (cycles)

@@ -1,0 +1,65 @@
+// ============================================================================
+// nmt_ready_weight_harness.sv : nmt_ready_weight with flat ports for lint
+// ============================================================================
+module nmt_ready_weight_harness
+  import nmt_pkg::*;
+#(
+    parameter int unsigned NUM_FLOWS    = nmt_pkg::FLOWS,
+    parameter int unsigned NUM_TENANTS  = nmt_pkg::TENANTS,
+    parameter int unsigned CHANGE_PORTS = 4,
+    parameter int unsigned WEIGHT_READS = 2,
+    parameter int unsigned SIGMA_READS  = 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Readiness changes
+    input logic          [CHANGE_PORTS-1:0] change_valid,
+    input tenant_id_t                       change_tenant[CHANGE_PORTS],
+    input weight_delta_t                    change_delta [CHANGE_PORTS],
+
+    // Flow weights
+    input  logic                            weight_write_valid,
+    input  flow_id_t                        weight_write_flow,
+    input  flow_weight_t                    weight_write_value,
+    input  logic         [WEIGHT_READS-1:0] weight_read_valid,
+    input  flow_id_t                        weight_read_flow  [WEIGHT_READS],
+    output flow_weight_t                    weight_read_value [WEIGHT_READS],
+
+    // Sigma in force
+    input  tenant_id_t   sigma_read_tenant[SIGMA_READS],
+    output ready_sigma_t sigma_read_value [SIGMA_READS]
+);
+
+  nmt_ready_weight_if #(
+      .CHANGE_PORTS(CHANGE_PORTS),
+      .WEIGHT_READS(WEIGHT_READS),
+      .SIGMA_READS (SIGMA_READS)
+  ) rw (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  assign rw.change_valid       = change_valid;
+  assign rw.change_tenant      = change_tenant;
+  assign rw.change_delta       = change_delta;
+  assign rw.weight_write_valid = weight_write_valid;
+  assign rw.weight_write_flow  = weight_write_flow;
+  assign rw.weight_write_value = weight_write_value;
+  assign rw.weight_read_valid  = weight_read_valid;
+  assign rw.weight_read_flow   = weight_read_flow;
+  assign weight_read_value     = rw.weight_read_value;
+  assign rw.sigma_read_tenant  = sigma_read_tenant;
+  assign sigma_read_value      = rw.sigma_read_value;
+
+  nmt_ready_weight #(
+      .NUM_FLOWS   (NUM_FLOWS),
+      .NUM_TENANTS (NUM_TENANTS),
+      .CHANGE_PORTS(CHANGE_PORTS),
+      .WEIGHT_READS(WEIGHT_READS),
+      .SIGMA_READS (SIGMA_READS)
+  ) u_ready_weight (
+      .rw(rw)
+  );
+
+endmodule
