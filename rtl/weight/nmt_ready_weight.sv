@@ -90,18 +90,14 @@ module nmt_ready_weight
         end
       end
       for (int k = 0; k < PAIRS; k++) begin
-        sum_t first;
-        sum_t second;
-        first  = '0;
-        second = '0;
-        if (intake_valid[2*k] && (intake_tenant[2*k] == intake_tenant[p])) begin
-          first = sum_t'(intake_delta[2*k]);
+        sum_t pair;
+        pair = '0;
+        for (int q = 2 * k; q < 2 * k + 2 && q < CHANGE_PORTS; q++) begin
+          if (intake_valid[q] && (intake_tenant[q] == intake_tenant[p])) begin
+            pair = pair + sum_t'(intake_delta[q]);
+          end
         end
-        if ((2 * k + 1 < CHANGE_PORTS) && intake_valid[(2*k+1)%CHANGE_PORTS] &&
-            (intake_tenant[(2*k+1)%CHANGE_PORTS] == intake_tenant[p])) begin
-          second = sum_t'(intake_delta[(2*k+1)%CHANGE_PORTS]);
-        end
-        pair_sum[p][k] <= first + second;
+        pair_sum[p][k] <= pair;
       end
     end
   end
