@@ -436,23 +436,24 @@ not been synthesized.
 8.1 Design
 ----------
 
-nmt_ready_weight keeps the ready weight W_t of every tenant, the sigma_t in
-force for its virtual-time charges, and the weight w of every flow. A path
-that moves a flow between ready and not ready presents a signed change of
-W_t (+w when the flow becomes ready, -w when it stops, the difference of the
-new and old weight for a reweight). The unit adds the change to W_t and
-computes sigma_t = floor(2^40 / W_t) in a pipelined radix-4 divider, one per
-change port, with no divide operator. The widths and rounding follow the
-block specification: w = ceil(2^32 / w^-1) as a raw UQ16.16 value of 33 bits,
-W_t as 43 bits, and sigma_t as raw UQ9.24 of 33 bits. A W_t of zero gives a
+nmt_ready_weight keeps the ready weight W_t of every tenant and the weight w
+of every flow, and computes the sigma_t of each tenant charge. A path that
+moves a flow between ready and not ready presents a signed change of W_t
+(+w when the flow becomes ready, -w when it stops, the difference of the new
+and old weight for a reweight). The unit adds the change to W_t. A charge
+reads W_t and computes sigma_t = floor(2^40 / W_t) in a pipelined radix-4
+divider, one per charge port, with no divide operator, so each charge uses
+the W_t of its own cycle. The widths and rounding follow the block
+specification: w = ceil(2^32 / w^-1) as a raw UQ16.16 value of 33 bits, W_t
+as 43 bits, and sigma_t as raw UQ9.24 of 33 bits. A W_t of zero gives a
 sigma_t of zero. A W_t from 1 to 128, which legal weights cannot form, gives
 the largest sigma_t, so the product sigma_t x W_t never exceeds 2^40.
 
-W_t and sigma_t are held in flops, because every change port and every sigma
-read needs its own access in every cycle. The flow weights are held in one
-1R1W RAM per weight read port, all written together through the one write
-port. The unit has no initialization walk: W_t and sigma_t clear in reset,
-and a flow weight is read only after the add that wrote it.
+W_t is held in flops, because every change port and every charge port needs
+its own access in every cycle. The flow weights are held in one 1R1W RAM per
+weight read port, all written together through the one write port. The unit
+has no initialization walk: W_t clears in reset, and a flow weight is read
+only after the add that wrote it.
 
 8.2 Ports
 ---------
@@ -482,12 +483,15 @@ Every port is used in any cycle without a handshake. The ports of
    * - ``weight_read_value[r]``
      - 33
      - Weight read, valid in the cycle after the read
-   * - ``sigma_read_tenant[s]``
-     - 10
-     - Tenant whose sigma_t is read on port s
-   * - ``sigma_read_value[s]``
-     - 33
-     - sigma_t in force, in the same cycle
+   * - ``charge_valid[c]``, ``charge_tenant[c]``
+     - 1, 10
+     - Charge of one tenant on charge port c
+   * - ``sigma_valid[c]``, ``sigma_value[c]``
+     - 1, 33
+     - sigma_t of the charge, READY_SIGMA_LATENCY cycles after it
+   * - ``sigma_weight[c]``
+     - 43
+     - The W_t that the charge read
 
 The parameters and the port use planned for the scheduler paths are given in
 the following table.
@@ -501,21 +505,21 @@ the following table.
      - Planned use
    * - CHANGE_PORTS
      - 4
-     - Port 0 event path, port 1 event path for a second tenant (a flow
-       moved while in service or waiting), port 2 release path, port 3
-       command path
+     - Port 0 event path, port 1 event path or command path for a second
+       tenant (a move), port 2 release path, port 3 command path
    * - WEIGHT_READS
      - 2
      - Read 0 event path, read 1 release path
-   * - SIGMA_READS
+   * - CHARGE_PORTS
      - 1
      - Tenant charge of the decision path
 
 8.3 Latency, order and forwarding
 ---------------------------------
 
-A change presented in cycle c is in force for sigma_t reads in cycle
-c + READY_SIGMA_LATENCY (23) and later, and for none before. The stages are
+A change presented in cycle c is seen by charges issued in cycle
+c + READY_WEIGHT_LATENCY (4) and later, and by none before. A charge issued
+in cycle y is answered in cycle y + READY_SIGMA_LATENCY (19). The stages are
 given in the following table.
 
 .. list-table::
@@ -531,34 +535,39 @@ given in the following table.
      - The pair sums are added, so every port on one tenant holds the sum of
        that tenant's changes of cycle c.
    * - c + 3
-     - W_t is read, the sum added and W_t written, in one cycle. The lowest
-       port on each tenant starts its divider.
-   * - c + 4
-     - Divider input registers, then 3 x W_t.
-   * - c + 5 to c + 21
+     - W_t is read, the sum added and W_t written, in one cycle.
+   * - y
+     - A charge reads W_t from the flops into the divider input registers.
+   * - y + 1
+     - 3 x W_t.
+   * - y + 2 to y + 18
      - Seventeen digit stages, two quotient bits each, from three trial
        subtracts side by side.
-   * - c + 22
-     - Zero and saturation select, and the write of sigma_t.
+   * - y + 19
+     - Zero and saturation select, and the answer.
 
-Several changes of one tenant in one cycle are summed before W_t is written,
-and they start one division. Changes in later cycles read the W_t written by
-earlier ones with no forwarding, because the read, the add and the write of
-W_t share one stage. Results leave the dividers in the order of their
-changes, so the sigma_t in force always belongs to the W_t of the newest
-change at least 23 cycles old. A weight read in the cycle of a write to the
-same flow returns the old weight.
+Several changes of one tenant in one cycle are summed before W_t is written.
+Changes in later cycles read the W_t written by earlier ones with no
+forwarding, because the read, the add and the write of W_t share one stage.
+Answers leave each charge port in charge order. A weight read in the cycle
+of a write to the same flow returns the old weight.
+
+The block specification applies every readiness change visible in cycle v to
+the tenant charge of every decision issued in v or later. When every path
+presents its changes in cycle v + K_W, the charge of decision d must
+therefore be issued in cycle d + K_W + 4 exactly, and its sigma_t is
+answered in d + K_W + 23.
 
 8.4 Checks and tests
 --------------------
 
-The bound checker nmt_ready_weight_chk asserts at every sigma_t write that
+The bound checker nmt_ready_weight_chk asserts at every answer that
 sigma_t x W_t does not exceed 2^40, that sigma_t + 1 would exceed it for
 every W_t above 128, and that a zero W_t gives a zero sigma_t. It also
-asserts that no change takes W_t below zero and that one tenant gets at most
-one sigma_t write in a cycle. The tests are given in the following table.
-Each compares sigma_t read in every cycle with floor(2^40 / W_t) computed by
-the testbench from its own list of ready flows, with the latency applied.
+asserts that no change takes W_t below zero. The tests are given in the
+following table. Each checks every answer against floor(2^40 / W_t) and W_t
+computed by the testbench from its own list of ready flows, with both
+latencies applied.
 
 .. list-table::
    :header-rows: 1
@@ -568,7 +577,8 @@ the testbench from its own list of ready flows, with the latency applied.
      - Cases
    * - ``test-weight-random``, ``test-weight-random-full``
      - Joins, leaves and reweights on every port, on four tenants and then
-       on all; reads at the edge of the latency window
+       on all, with a charge in every cycle, often three or four cycles after
+       a change of its tenant
    * - ``test-weight-ports``
      - Four ports on one tenant in one cycle, two pairs, changes that cancel,
        and the same tenant in the next cycle
@@ -577,14 +587,14 @@ the testbench from its own list of ready flows, with the latency applied.
        the largest w^-1), 2^40 and 2^42 (1,024 flows of the largest weight),
        built up and taken down by single flows
    * - ``test-weight-long``
-     - One flow at the largest w^-1 for 2,000,000 frames, emptying and
-       refilling, charged with the sigma_t in force; the tenant virtual time
-       never passes the flow's finish tag
+     - One flow at the largest w^-1 for 1,000,000 frames, emptying and
+       refilling, charged with each frame's sigma_t; the tenant virtual time
+       never passes the frame's finish tag
    * - ``test-weight-weights``
      - Flow weight writes and reads on both read ports, with reads in the
        cycle of a write
    * - ``test-weight-reset``
-     - Reset with changes in every stage, then traffic
+     - Reset with changes and charges in every stage, then traffic
    * - ``test-weight-rounding``
      - nmt_ctl_recip at w^-1 of 1, 2^32 - 1, 29,826,161 and its neighbours,
        powers of two and random values: w = ceil(2^32 / w^-1) and

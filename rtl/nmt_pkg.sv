@@ -103,7 +103,8 @@ package nmt_pkg;
   localparam int unsigned READY_SIGMA_W = 33;
   localparam int unsigned READY_SIGMA_FRAC_W = 24;
   localparam int unsigned READY_SIGMA_K = 40;
-  localparam int unsigned READY_SIGMA_LATENCY = 23;
+  localparam int unsigned READY_WEIGHT_LATENCY = 4;
+  localparam int unsigned READY_SIGMA_LATENCY = 19;
 
   typedef logic [TIME_W-1:0] time_t;
   typedef logic [TIME_NS_W-1:0] time_ns_t;

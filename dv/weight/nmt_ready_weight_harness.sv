@@ -8,7 +8,7 @@ module nmt_ready_weight_harness
     parameter int unsigned NUM_TENANTS  = nmt_pkg::TENANTS,
     parameter int unsigned CHANGE_PORTS = 4,
     parameter int unsigned WEIGHT_READS = 2,
-    parameter int unsigned SIGMA_READS  = 1
+    parameter int unsigned CHARGE_PORTS = 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -26,15 +26,18 @@ module nmt_ready_weight_harness
     input  flow_id_t                        weight_read_flow  [WEIGHT_READS],
     output flow_weight_t                    weight_read_value [WEIGHT_READS],
 
-    // Sigma in force
-    input  tenant_id_t   sigma_read_tenant[SIGMA_READS],
-    output ready_sigma_t sigma_read_value [SIGMA_READS]
+    // Charges
+    input  logic          [CHARGE_PORTS-1:0] charge_valid,
+    input  tenant_id_t                       charge_tenant[CHARGE_PORTS],
+    output logic          [CHARGE_PORTS-1:0] sigma_valid,
+    output ready_sigma_t                     sigma_value  [CHARGE_PORTS],
+    output ready_weight_t                    sigma_weight [CHARGE_PORTS]
 );
 
   nmt_ready_weight_if #(
       .CHANGE_PORTS(CHANGE_PORTS),
       .WEIGHT_READS(WEIGHT_READS),
-      .SIGMA_READS (SIGMA_READS)
+      .CHARGE_PORTS(CHARGE_PORTS)
   ) rw (
       .clk  (clk),
       .rst_n(rst_n)
@@ -49,15 +52,18 @@ module nmt_ready_weight_harness
   assign rw.weight_read_valid  = weight_read_valid;
   assign rw.weight_read_flow   = weight_read_flow;
   assign weight_read_value     = rw.weight_read_value;
-  assign rw.sigma_read_tenant  = sigma_read_tenant;
-  assign sigma_read_value      = rw.sigma_read_value;
+  assign rw.charge_valid       = charge_valid;
+  assign rw.charge_tenant      = charge_tenant;
+  assign sigma_valid           = rw.sigma_valid;
+  assign sigma_value           = rw.sigma_value;
+  assign sigma_weight          = rw.sigma_weight;
 
   nmt_ready_weight #(
       .NUM_FLOWS   (NUM_FLOWS),
       .NUM_TENANTS (NUM_TENANTS),
       .CHANGE_PORTS(CHANGE_PORTS),
       .WEIGHT_READS(WEIGHT_READS),
-      .SIGMA_READS (SIGMA_READS)
+      .CHARGE_PORTS(CHARGE_PORTS)
   ) u_ready_weight (
       .rw(rw)
   );

@@ -11,7 +11,8 @@ module nmt_ready_weight_tb;
 
   localparam int unsigned CHANGE_PORTS = 4;
   localparam int unsigned WEIGHT_READS = 2;
-  localparam int unsigned LATENCY = READY_SIGMA_LATENCY;
+  localparam int unsigned LATENCY = READY_WEIGHT_LATENCY;
+  localparam int unsigned ANSWER = READY_SIGMA_LATENCY;
   localparam int unsigned FLOW_LIMIT = 1024;
   localparam longint unsigned WEIGHT_MIN = 145;
   localparam longint unsigned WEIGHT_MAX = 64'd1 << 32;
@@ -28,7 +29,7 @@ module nmt_ready_weight_tb;
   nmt_ready_weight_if #(
       .CHANGE_PORTS(CHANGE_PORTS),
       .WEIGHT_READS(WEIGHT_READS),
-      .SIGMA_READS (1)
+      .CHARGE_PORTS(1)
   ) rw (
       .clk  (clk),
       .rst_n(rst_n)
@@ -39,7 +40,7 @@ module nmt_ready_weight_tb;
       .NUM_TENANTS (NUM_TENANTS),
       .CHANGE_PORTS(CHANGE_PORTS),
       .WEIGHT_READS(WEIGHT_READS),
-      .SIGMA_READS (1)
+      .CHARGE_PORTS(1)
   ) dut (
       .rw(rw)
   );
@@ -50,8 +51,9 @@ module nmt_ready_weight_tb;
   // --------------------------------------------------------------------------
   // Reference
   // --------------------------------------------------------------------------
-  // Each tenant's ready flows are kept as a list of weights. A change takes
-  // effect for reads LATENCY cycles after the cycle it is presented in.
+  // Each tenant's ready flows are kept as a list of weights. A change is seen
+  // by charges issued LATENCY cycles after the cycle it is presented in, and
+  // each charge is answered ANSWER cycles after its own cycle.
   typedef struct {
     longint unsigned cycle;
     int              tenant;
@@ -61,8 +63,9 @@ module nmt_ready_weight_tb;
   longint unsigned cycle;
   longint unsigned ready_sum [NUM_TENANTS];
   longint unsigned flows     [NUM_TENANTS] [$];
-  longint unsigned sigma_ref [NUM_TENANTS];
+  longint unsigned seen_sum  [NUM_TENANTS];
   landing_t        landings  [$];
+  landing_t        answers   [$];
   longint unsigned last_change[NUM_TENANTS];
   int              errors;
   int              checks;
@@ -84,10 +87,11 @@ module nmt_ready_weight_tb;
     for (int t = 0; t < NUM_TENANTS; t++) begin
       ready_sum[t] = 0;
       flows[t].delete();
-      sigma_ref[t]   = 0;
+      seen_sum[t]    = 0;
       last_change[t] = '1;
     end
     landings.delete();
+    answers.delete();
   endfunction
 
   // --------------------------------------------------------------------------
@@ -104,8 +108,9 @@ module nmt_ready_weight_tb;
     pending_delta[port]  = delta;
   endfunction
 
-  // Presents the staged changes and reads one tenant in the same cycle.
-  task automatic step(input int read_tenant);
+  // Presents the staged changes, charges one tenant and checks the answer
+  // that falls due in this cycle. A negative tenant issues no charge.
+  task automatic step(input int charge_tenant);
     bit touched[int];
     @(negedge clk);
     for (int p = 0; p < CHANGE_PORTS; p++) begin
@@ -123,23 +128,36 @@ module nmt_ready_weight_tb;
       last_change[t] = cycle;
     end
 
-    // Changes presented LATENCY cycles ago are now in force.
+    // Changes presented LATENCY cycles ago are seen from this cycle on.
     while (landings.size() > 0 && landings[0].cycle <= cycle) begin
-      sigma_ref[landings[0].tenant] = expected_sigma(landings[0].weight);
+      seen_sum[landings[0].tenant] = landings[0].weight;
       void'(landings.pop_front());
     end
 
-    rw.sigma_read_tenant[0] = tenant_id_t'(read_tenant);
-    #0.5;
-    checks++;
-    if (last_change[read_tenant] != '1 &&
-        (cycle - last_change[read_tenant] == LATENCY ||
-         cycle - last_change[read_tenant] == LATENCY - 1)) begin
-      boundary_checks++;
+    rw.charge_valid[0]  = (charge_tenant >= 0);
+    rw.charge_tenant[0] = tenant_id_t'((charge_tenant >= 0) ? charge_tenant : 0);
+    if (charge_tenant >= 0) begin
+      answers.push_back('{cycle + ANSWER, charge_tenant, seen_sum[charge_tenant]});
+      if (last_change[charge_tenant] != '1 &&
+          (cycle - last_change[charge_tenant] == LATENCY ||
+           cycle - last_change[charge_tenant] == LATENCY - 1)) begin
+        boundary_checks++;
+      end
     end
-    if (longint'(rw.sigma_read_value[0]) != sigma_ref[read_tenant]) begin
-      fail($sformatf("tenant %0d sigma %0d, expected %0d (W %0d)", read_tenant,
-                     rw.sigma_read_value[0], sigma_ref[read_tenant], ready_sum[read_tenant]));
+
+    #0.5;
+    if (answers.size() > 0 && answers[0].cycle == cycle) begin
+      checks++;
+      if (!rw.sigma_valid[0] || longint'(rw.sigma_value[0]) != expected_sigma(answers[0].weight) ||
+          longint'(rw.sigma_weight[0]) != answers[0].weight) begin
+        fail($sformatf("tenant %0d answer %0b sigma %0d W %0d, expected sigma %0d W %0d",
+                       answers[0].tenant, rw.sigma_valid[0], rw.sigma_value[0],
+                       rw.sigma_weight[0], expected_sigma(answers[0].weight),
+                       answers[0].weight));
+      end
+      void'(answers.pop_front());
+    end else if (rw.sigma_valid[0]) begin
+      fail("answer without a charge");
     end
     cycle++;
   endtask
@@ -148,10 +166,12 @@ module nmt_ready_weight_tb;
     for (int i = 0; i < cycles; i++) step($urandom_range(NUM_TENANTS - 1));
   endtask
 
-  // Reads each tenant once, after every change has landed
+  // Charges each tenant once after every change is seen, and takes every
+  // answer
   task automatic sweep();
     idle(LATENCY + 2);
     for (int t = 0; t < NUM_TENANTS; t++) step(t);
+    for (int i = 0; i < ANSWER + 1; i++) step(-1);
   endtask
 
   // --------------------------------------------------------------------------
@@ -307,48 +327,84 @@ module nmt_ready_weight_tb;
     sweep();
   endtask
 
-  // One flow at the largest w^-1 that empties and refills, charged frame by
-  // frame with the sigma in force: the tenant's virtual time must never pass
-  // the flow's start tag.
-  task automatic run_long(input int frames);
-    longint unsigned vtime;
+  typedef struct {
+    longint unsigned length;
     longint unsigned start;
     longint unsigned finish;
-    longint unsigned inv_weight;
-    int              joined;
-    inv_weight = INV_WEIGHT_MAX;
-    vtime      = 0;
-    finish     = 0;
-    joined     = 0;
-    for (int i = 0; i < frames; i++) begin
-      int              length;
-      longint unsigned sigma;
-      if (!joined) begin
-        stage_change($urandom_range(CHANGE_PORTS - 1), 1, longint'(weight_of(inv_weight)));
-        flows[1].push_back(weight_of(inv_weight));
-        joined = 1;
-        idle(LATENCY);
-        start = (finish > vtime) ? finish : vtime;
-      end else begin
-        start = finish;
+  } frame_t;
+
+  // One flow at the largest w^-1 that empties and refills, charged frame by
+  // frame with the sigma of each charge: the tenant's virtual time must never
+  // pass the flow's finish tag.
+  task automatic run_long(input int frames);
+    frame_t          in_flight[$];
+    longint unsigned vtime;
+    longint unsigned finish;
+    longint unsigned weight;
+    int              charged;
+    vtime   = 0;
+    finish  = 0;
+    charged = 0;
+    weight  = weight_of(INV_WEIGHT_MAX);
+    while (charged < frames || in_flight.size() > 0) begin
+      // Join, then charge one frame a cycle until the queue empties
+      if (charged < frames && (flows[1].size() == 0)) begin
+        stage_change($urandom_range(CHANGE_PORTS - 1), 1, longint'(weight));
+        flows[1].push_back(weight);
+        step(-1);
+        idle_quiet(LATENCY);
+        finish = (finish > vtime) ? finish : vtime;
       end
-      length = $urandom_range(LEN_MAX, LEN_MIN);
-      finish = start + longint'(length) * inv_weight;
-      step(1);
-      sigma = longint'(rw.sigma_read_value[0]);
-      vtime = vtime + ((longint'(length) * sigma) >> (READY_SIGMA_FRAC_W - TAG_FRAC_W));
-      if (vtime < start) vtime = start;
-      if (vtime > finish) begin
-        fail($sformatf("frame %0d: tenant time %0d passed finish %0d", i, vtime, finish));
-      end
-      if ($urandom_range(63) == 0) begin
-        stage_change($urandom_range(CHANGE_PORTS - 1), 1, -longint'(weight_of(inv_weight)));
-        void'(flows[1].pop_back());
-        joined = 0;
+      if (charged < frames && flows[1].size() != 0) begin
+        frame_t frame;
+        frame.length = $urandom_range(LEN_MAX, LEN_MIN);
+        frame.start  = finish;
+        frame.finish = frame.start + frame.length * INV_WEIGHT_MAX;
+        finish       = frame.finish;
+        in_flight.push_back(frame);
+        charged++;
         step(1);
+      end else begin
+        step(-1);
+      end
+
+      // Charge with the answer that fell due in this cycle
+      if (rw.sigma_valid[0]) begin
+        frame_t frame;
+        frame = in_flight.pop_front();
+        if (vtime < frame.start) vtime = frame.start;
+        vtime = vtime + ((frame.length * longint'(rw.sigma_value[0])) >>
+                         (READY_SIGMA_FRAC_W - TAG_FRAC_W));
+        if (vtime > frame.finish) begin
+          fail($sformatf("tenant time %0d passed finish %0d", vtime, frame.finish));
+        end
+      end
+
+      // Empty the queue now and then, once every charge is answered
+      if (flows[1].size() != 0 && $urandom_range(63) == 0) begin
+        while (in_flight.size() > 0) begin
+          step(-1);
+          if (rw.sigma_valid[0]) begin
+            frame_t frame;
+            frame = in_flight.pop_front();
+            if (vtime < frame.start) vtime = frame.start;
+            vtime = vtime + ((frame.length * longint'(rw.sigma_value[0])) >>
+                             (READY_SIGMA_FRAC_W - TAG_FRAC_W));
+            if (vtime > frame.finish) begin
+              fail($sformatf("tenant time %0d passed finish %0d", vtime, frame.finish));
+            end
+          end
+        end
+        stage_change($urandom_range(CHANGE_PORTS - 1), 1, -longint'(weight));
+        void'(flows[1].pop_back());
+        step(-1);
       end
     end
     $display("  long run: %0d frames, tenant time %0d, last finish %0d", frames, vtime, finish);
+  endtask
+
+  task automatic idle_quiet(input int cycles);
+    for (int i = 0; i < cycles; i++) step(-1);
   endtask
 
   // Flow weight table: a read in the cycle of a write returns the old value.
@@ -400,6 +456,7 @@ module nmt_ready_weight_tb;
       end
       @(negedge clk);
       rw.change_valid = '0;
+      rw.charge_valid = '0;
       rst_n = 1'b0;
       repeat (2) @(negedge clk);
       rst_n = 1'b1;
@@ -437,7 +494,8 @@ module nmt_ready_weight_tb;
       rw.change_delta[p]  = '0;
       pending_valid[p]    = 1'b0;
     end
-    rw.sigma_read_tenant[0] = '0;
+    rw.charge_valid = '0;
+    rw.charge_tenant[0] = '0;
     clear_reference();
     repeat (4) @(negedge clk);
     rst_n = 1'b1;

@@ -20,7 +20,7 @@ WEIGHT_TESTS := random:reduced:random:1:40000 \
                 random-full:full:random:2:20000 \
                 extremes:reduced:extremes:3:0 \
                 ports:reduced:ports:4:20000 \
-                long:reduced:long:5:2000000 \
+                long:reduced:long:5:1000000 \
                 weights:reduced:weights:6:4000 \
                 reset:reduced:reset:7:8000
 

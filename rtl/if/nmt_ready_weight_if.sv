@@ -4,7 +4,7 @@
 interface nmt_ready_weight_if #(
     parameter int unsigned CHANGE_PORTS = 4,
     parameter int unsigned WEIGHT_READS = 2,
-    parameter int unsigned SIGMA_READS  = 1
+    parameter int unsigned CHARGE_PORTS = 1
 ) (
     input logic clk,
     input logic rst_n
@@ -24,9 +24,13 @@ interface nmt_ready_weight_if #(
   flow_id_t                         weight_read_flow   [WEIGHT_READS];
   flow_weight_t                     weight_read_value  [WEIGHT_READS];
 
-  // Sigma in force, read in the same cycle
-  tenant_id_t                       sigma_read_tenant  [ SIGMA_READS];
-  ready_sigma_t                     sigma_read_value   [ SIGMA_READS];
+  // Charges, answered READY_SIGMA_LATENCY cycles later with the W_t read in
+  // the charge cycle and sigma_t = floor(2^K / W_t)
+  logic          [CHARGE_PORTS-1:0] charge_valid;
+  tenant_id_t                       charge_tenant      [CHARGE_PORTS];
+  logic          [CHARGE_PORTS-1:0] sigma_valid;
+  ready_sigma_t                     sigma_value        [CHARGE_PORTS];
+  ready_weight_t                    sigma_weight       [CHARGE_PORTS];
 
   modport unit(
       input clk,
@@ -40,8 +44,11 @@ interface nmt_ready_weight_if #(
       input weight_read_valid,
       input weight_read_flow,
       output weight_read_value,
-      input sigma_read_tenant,
-      output sigma_read_value
+      input charge_valid,
+      input charge_tenant,
+      output sigma_valid,
+      output sigma_value,
+      output sigma_weight
   );
 
   modport sched(
@@ -54,8 +61,11 @@ interface nmt_ready_weight_if #(
       output weight_read_valid,
       output weight_read_flow,
       input weight_read_value,
-      output sigma_read_tenant,
-      input sigma_read_value
+      output charge_valid,
+      output charge_tenant,
+      input sigma_valid,
+      input sigma_value,
+      input sigma_weight
   );
 
 endinterface

@@ -1,5 +1,5 @@
 // ============================================================================
-// nmt_ready_weight.sv : tenant ready weight and sigma tables
+// nmt_ready_weight.sv : tenant ready weight and charge sigma
 // ============================================================================
 module nmt_ready_weight
   import nmt_pkg::*;
@@ -8,7 +8,7 @@ module nmt_ready_weight
     parameter int unsigned NUM_TENANTS  = nmt_pkg::TENANTS,
     parameter int unsigned CHANGE_PORTS = 4,
     parameter int unsigned WEIGHT_READS = 2,
-    parameter int unsigned SIGMA_READS  = 1
+    parameter int unsigned CHARGE_PORTS = 1
 ) (
     nmt_ready_weight_if.unit rw
 );
@@ -18,8 +18,8 @@ module nmt_ready_weight
   localparam int unsigned PAIRS = (CHANGE_PORTS + 1) / 2;
   localparam int unsigned SUM_W = READY_WEIGHT_W + 1;
 
-  if (CHANGE_PORTS < 1 || CHANGE_PORTS > 8 || NUM_TENANTS > (1 << TENANT_ID_W) ||
-      NUM_FLOWS > (1 << FLOW_ID_W)) begin : g_size_check
+  if (CHANGE_PORTS < 1 || CHANGE_PORTS > 8 || CHARGE_PORTS < 1 ||
+      NUM_TENANTS > (1 << TENANT_ID_W) || NUM_FLOWS > (1 << FLOW_ID_W)) begin : g_size_check
     $error("nmt_ready_weight: unsupported sizes");
   end
 
@@ -35,13 +35,13 @@ module nmt_ready_weight
   // Ids are cut to the table sizes of the build.
   /* verilator lint_off UNUSEDSIGNAL */
   tenant_id_t change_tenant     [CHANGE_PORTS];
-  tenant_id_t sigma_read_tenant [ SIGMA_READS];
+  tenant_id_t charge_tenant     [CHARGE_PORTS];
   flow_id_t   weight_write_flow;
   flow_id_t   weight_read_flow  [WEIGHT_READS];
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign change_tenant     = rw.change_tenant;
-  assign sigma_read_tenant = rw.sigma_read_tenant;
+  assign charge_tenant     = rw.charge_tenant;
   assign weight_write_flow = rw.weight_write_flow;
   assign weight_read_flow  = rw.weight_read_flow;
 
@@ -68,12 +68,10 @@ module nmt_ready_weight
   // Same-cycle merge
   // --------------------------------------------------------------------------
   // Every port sums the changes of all ports on its tenant, in two adder
-  // levels, so that same-tenant ports leave one value. Only the lowest such
-  // port carries it on to the reciprocal.
+  // levels, so that same-tenant ports leave one value.
   logic         [CHANGE_PORTS-1:0] pair_valid;
-  logic         [CHANGE_PORTS-1:0] pair_leader;
-  tenant_addr_t                    pair_tenant [CHANGE_PORTS];
-  sum_t                            pair_sum    [CHANGE_PORTS] [PAIRS];
+  tenant_addr_t                    pair_tenant[CHANGE_PORTS];
+  sum_t                            pair_sum   [CHANGE_PORTS] [PAIRS];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -83,12 +81,6 @@ module nmt_ready_weight
     end
     for (int p = 0; p < CHANGE_PORTS; p++) begin
       pair_tenant[p] <= intake_tenant[p];
-      pair_leader[p] <= 1'b1;
-      for (int q = 0; q < p; q++) begin
-        if (intake_valid[q] && (intake_tenant[q] == intake_tenant[p])) begin
-          pair_leader[p] <= 1'b0;
-        end
-      end
       for (int k = 0; k < PAIRS; k++) begin
         sum_t pair;
         pair = '0;
@@ -103,9 +95,8 @@ module nmt_ready_weight
   end
 
   logic         [CHANGE_PORTS-1:0] merge_valid;
-  logic         [CHANGE_PORTS-1:0] merge_leader;
-  tenant_addr_t                    merge_tenant [CHANGE_PORTS];
-  sum_t                            merge_delta  [CHANGE_PORTS];
+  tenant_addr_t                    merge_tenant[CHANGE_PORTS];
+  sum_t                            merge_delta [CHANGE_PORTS];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -120,7 +111,6 @@ module nmt_ready_weight
         total = total + pair_sum[p][k];
       end
       merge_tenant[p] <= pair_tenant[p];
-      merge_leader[p] <= pair_leader[p];
       merge_delta[p]  <= total;
     end
   end
@@ -130,14 +120,12 @@ module nmt_ready_weight
   // --------------------------------------------------------------------------
   // The read, add and write of one tenant fit one cycle, so a change of the
   // next cycle reads the new value with no forwarding.
-  ready_weight_t                    ready_weight_q[ NUM_TENANTS];
-  sum_t                             updated       [CHANGE_PORTS];
-  logic          [CHANGE_PORTS-1:0] recip_start;
+  ready_weight_t ready_weight_q[ NUM_TENANTS];
+  sum_t          updated       [CHANGE_PORTS];
 
   always_comb begin
     for (int p = 0; p < CHANGE_PORTS; p++) begin
-      updated[p]     = sum_t'({1'b0, ready_weight_q[merge_tenant[p]]}) + merge_delta[p];
-      recip_start[p] = merge_valid[p] && merge_leader[p];
+      updated[p] = sum_t'({1'b0, ready_weight_q[merge_tenant[p]]}) + merge_delta[p];
     end
   end
 
@@ -157,52 +145,33 @@ module nmt_ready_weight
   end
 
   // --------------------------------------------------------------------------
-  // Reciprocals
+  // Sigma of each charge
   // --------------------------------------------------------------------------
-  logic          [CHANGE_PORTS-1:0] sigma_valid;
-  ready_weight_t                    sigma_weight[CHANGE_PORTS];
-  tenant_addr_t                     sigma_tenant[CHANGE_PORTS];
-  ready_sigma_t                     sigma_value [CHANGE_PORTS];
+  // A charge reads W_t from the flops in its own cycle, so it sees every
+  // change presented READY_WEIGHT_LATENCY or more cycles earlier and none
+  // later.
+  logic          [CHARGE_PORTS-1:0] sigma_valid;
+  ready_weight_t                    sigma_weight[CHARGE_PORTS];
+  ready_sigma_t                     sigma_value [CHARGE_PORTS];
 
-  for (genvar p = 0; p < CHANGE_PORTS; p++) begin : g_recip
-    nmt_ready_weight_recip #(
-        .ID_W(TENANT_ADDR_W)
-    ) u_recip (
+  for (genvar c = 0; c < CHARGE_PORTS; c++) begin : g_charge
+    tenant_addr_t tenant;
+
+    assign tenant = tenant_addr_t'(charge_tenant[c]);
+
+    nmt_ready_weight_recip u_recip (
         .clk       (clk),
         .rst_n     (rst_n),
-        .in_valid  (recip_start[p]),
-        .in_weight (READY_WEIGHT_W'(updated[p])),
-        .in_tag    (merge_tenant[p]),
-        .out_valid (sigma_valid[p]),
-        .out_weight(sigma_weight[p]),
-        .out_tag   (sigma_tenant[p]),
-        .out_sigma (sigma_value[p])
+        .in_valid  (rw.charge_valid[c]),
+        .in_weight (ready_weight_q[tenant]),
+        .out_valid (sigma_valid[c]),
+        .out_weight(sigma_weight[c]),
+        .out_sigma (sigma_value[c])
     );
-  end
 
-  // --------------------------------------------------------------------------
-  // Sigma in force
-  // --------------------------------------------------------------------------
-  // Results leave the reciprocals in the order of their changes, and one
-  // tenant has at most one result a cycle.
-  ready_sigma_t sigma_q[NUM_TENANTS];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int t = 0; t < NUM_TENANTS; t++) begin
-        sigma_q[t] <= '0;
-      end
-    end else begin
-      for (int p = 0; p < CHANGE_PORTS; p++) begin
-        if (sigma_valid[p]) begin
-          sigma_q[sigma_tenant[p]] <= sigma_value[p];
-        end
-      end
-    end
-  end
-
-  for (genvar r = 0; r < SIGMA_READS; r++) begin : g_sigma_read
-    assign rw.sigma_read_value[r] = sigma_q[tenant_addr_t'(sigma_read_tenant[r])];
+    assign rw.sigma_valid[c]  = sigma_valid[c];
+    assign rw.sigma_value[c]  = sigma_value[c];
+    assign rw.sigma_weight[c] = sigma_weight[c];
   end
 
   // --------------------------------------------------------------------------

@@ -3,20 +3,16 @@
 // ============================================================================
 module nmt_ready_weight_recip
   import nmt_pkg::*;
-#(
-    parameter int unsigned ID_W = TENANT_ID_W
-) (
+(
     input logic clk,
     input logic rst_n,
 
-    input logic                     in_valid,
-    input ready_weight_t            in_weight,
-    input logic          [ID_W-1:0] in_tag,
+    input logic          in_valid,
+    input ready_weight_t in_weight,
 
-    output logic                     out_valid,
-    output ready_weight_t            out_weight,
-    output logic          [ID_W-1:0] out_tag,
-    output ready_sigma_t             out_sigma
+    output logic          out_valid,
+    output ready_weight_t out_weight,
+    output ready_sigma_t  out_sigma
 );
 
   // --------------------------------------------------------------------------
@@ -44,7 +40,6 @@ module nmt_ready_weight_recip
     logic                  valid;
     logic                  zero;
     logic                  saturate;
-    logic [ID_W-1:0]       tag;
     ready_weight_t         weight;
     trial_t                triple;
     ready_weight_t         remainder;
@@ -54,10 +49,9 @@ module nmt_ready_weight_recip
   // --------------------------------------------------------------------------
   // Input and multiples
   // --------------------------------------------------------------------------
-  logic                     in_valid_q;
-  ready_weight_t            in_weight_q;
-  logic          [ID_W-1:0] in_tag_q;
-  stage_t                   stage_q     [1:DIGITS+1];
+  logic          in_valid_q;
+  ready_weight_t in_weight_q;
+  stage_t        stage_q     [1:DIGITS+1];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -66,7 +60,6 @@ module nmt_ready_weight_recip
       in_valid_q <= in_valid;
     end
     in_weight_q <= in_weight;
-    in_tag_q    <= in_tag;
   end
 
   // Only the first partial remainder is set, because a weight below it
@@ -79,7 +72,6 @@ module nmt_ready_weight_recip
     end
     stage_q[1].zero      <= (in_weight_q == '0);
     stage_q[1].saturate  <= (in_weight_q != '0) && (in_weight_q <= SATURATE_LIMIT);
-    stage_q[1].tag       <= in_tag_q;
     stage_q[1].weight    <= in_weight_q;
     stage_q[1].triple    <= trial_t'(in_weight_q) + (trial_t'(in_weight_q) << 1);
     stage_q[1].remainder <= READY_WEIGHT_W'(FIRST_REMAINDER);
@@ -130,7 +122,6 @@ module nmt_ready_weight_recip
       end
       stage_q[s+1].zero      <= stage_q[s].zero;
       stage_q[s+1].saturate  <= stage_q[s].saturate;
-      stage_q[s+1].tag       <= stage_q[s].tag;
       stage_q[s+1].weight    <= stage_q[s].weight;
       stage_q[s+1].triple    <= stage_q[s].triple;
       stage_q[s+1].remainder <= READY_WEIGHT_W'(difference);
@@ -152,7 +143,6 @@ module nmt_ready_weight_recip
   assign quotient   = last.quotient;
   assign out_valid  = last.valid;
   assign out_weight = last.weight;
-  assign out_tag    = last.tag;
 
   always_comb begin
     if (last.zero) begin
