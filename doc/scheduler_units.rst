@@ -159,6 +159,12 @@ The state that this order covers is given in the following table.
 SH_PACE carries its stored release time in the request and changes no
 state.
 
+A tenant-level VT_CHARGE advances V_t by L x sigma_t, shifted right by eight
+bits to tag resolution, with sigma_t taken from ``req_tenant_sigma`` (raw
+UQ9.24, 33 bits, the answer of a charge port of nmt_ready_weight). Class
+charges take ``req_sigma``. The present top level drives
+``req_tenant_sigma`` with the programmed tenant sigma of ``req_sigma``.
+
 3.2 Class charge and class history
 ----------------------------------
 

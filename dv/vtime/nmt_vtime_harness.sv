@@ -23,6 +23,7 @@ module nmt_vtime_harness
     input  len_t                     req_len        [PORTS],
     input  inv_weight_t              req_inv_weight [PORTS],
     input  sigma_t                   req_sigma      [PORTS],
+    input  ready_sigma_t             req_tenant_sigma[PORTS],
     input  key_t                     req_key        [PORTS],
     input  logic                     req_new_backlog[PORTS],
     input  logic                     req_clamp      [PORTS],
@@ -62,6 +63,7 @@ module nmt_vtime_harness
     assign vt[p].req_len         = req_len[p];
     assign vt[p].req_inv_weight  = req_inv_weight[p];
     assign vt[p].req_sigma       = req_sigma[p];
+    assign vt[p].req_tenant_sigma = req_tenant_sigma[p];
     assign vt[p].req_key         = req_key[p];
     assign vt[p].req_new_backlog = req_new_backlog[p];
     assign vt[p].req_clamp       = req_clamp[p];

@@ -42,7 +42,7 @@ module nmt_vtime_tb;
     input  longint unsigned tag,
     input  int              len,
     input  int unsigned     inv_weight,
-    input  int unsigned     sigma,
+    input  longint unsigned sigma,
     input  int unsigned     key,
     input  int              new_backlog,
     input  int              clamp_head,
@@ -66,6 +66,7 @@ module nmt_vtime_tb;
   len_t                     req_len        [  PORTS];
   inv_weight_t              req_inv_weight [  PORTS];
   sigma_t                   req_sigma      [  PORTS];
+  ready_sigma_t             req_tenant_sigma[ PORTS];
   key_t                     req_key        [  PORTS];
   logic                     req_new_backlog[  PORTS];
   logic                     req_clamp      [  PORTS];
@@ -99,6 +100,7 @@ module nmt_vtime_tb;
       .req_len        (req_len),
       .req_inv_weight (req_inv_weight),
       .req_sigma      (req_sigma),
+      .req_tenant_sigma(req_tenant_sigma),
       .req_key        (req_key),
       .req_new_backlog(req_new_backlog),
       .req_clamp      (req_clamp),
@@ -286,6 +288,20 @@ module nmt_vtime_tb;
     endcase
   endfunction
 
+  // A tenant sigma_t reaches 2^33 - 1 for one flow of the smallest weight.
+  function automatic ready_sigma_t pick_tenant_sigma();
+    case (pick(
+        6
+    ))
+      0:       return 0;
+      1:       return ready_sigma_t'(SIGMA_ONE);
+      2:       return '1;
+      3:       return ready_sigma_t'(64'd7_582_838_812);
+      4:       return ready_sigma_t'({$urandom, $urandom});
+      default: return ready_sigma_t'(pick(SIGMA_ONE));
+    endcase
+  endfunction
+
   function automatic vtime_product_t pick_product();
     case (pick(
         4
@@ -315,6 +331,7 @@ module nmt_vtime_tb;
     req_len[p]         <= '0;
     req_inv_weight[p]  <= '0;
     req_sigma[p]       <= '0;
+    req_tenant_sigma[p] <= '0;
     req_key[p]         <= '0;
     req_new_backlog[p] <= 1'b0;
     req_clamp[p]       <= 1'b0;
@@ -444,6 +461,7 @@ module nmt_vtime_tb;
       req_len[p]         <= pick_len();
       req_inv_weight[p]  <= pick_inv_weight();
       req_sigma[p]       <= pick_sigma();
+      req_tenant_sigma[p] <= pick_tenant_sigma();
       req_key[p]         <= key_near(vtime);
       req_new_backlog[p] <= pick(4) != 0;
       req_clamp[p]       <= pick(2) != 0;
@@ -487,7 +505,9 @@ module nmt_vtime_tb;
       last_level[p]  = level[p];
       last_parent[p] = parent[p];
       vt_ref_op(int'(req_op[p]), int'(req_level[p]), int'(req_parent[p]), int'(req_parent_new[p]),
-                req_tag[p], int'(req_len[p]), req_inv_weight[p], req_sigma[p], int'(req_key[p]),
+                req_tag[p], int'(req_len[p]), req_inv_weight[p],
+                (req_level[p] == VT_TENANT) ? 64'(req_tenant_sigma[p]) : 64'(req_sigma[p]),
+                int'(req_key[p]),
                 int'(req_new_backlog[p]), int'(req_clamp[p]), 64'(req_product[p]), start, finish);
       exp.op     = req_op[p];
       exp.ctx    = ctx[p];

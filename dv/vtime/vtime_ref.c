@@ -65,7 +65,7 @@ static uint64_t later_of(uint64_t a, uint64_t b) {
   return (diff != 0 && diff < (1ull << 63)) ? b : a;
 }
 
-static uint64_t sigma_step(uint32_t len, uint32_t sigma) { return ((uint64_t)len * sigma) >> 8; }
+static uint64_t sigma_step(uint32_t len, uint64_t sigma) { return ((uint64_t)len * sigma) >> 8; }
 
 static uint64_t length_tag(uint32_t len, uint32_t inv_weight) {
   return (uint64_t)len * inv_weight;
@@ -120,7 +120,7 @@ uint64_t vt_ref_class_window(int c, int w) {
 }
 
 void vt_ref_op(int op, int level, int parent, int parent_new, uint64_t tag, int len,
-               uint32_t inv_weight, uint32_t sigma, uint32_t key, int new_backlog, int clamp_head,
+               uint32_t inv_weight, uint64_t sigma, uint32_t key, int new_backlog, int clamp_head,
                uint64_t product, uint64_t *start, uint64_t *finish) {
   uint64_t v = parent_vtime(level, parent);
 

@@ -21,6 +21,7 @@ interface nmt_vtime_if #(
   len_t                       req_len;
   inv_weight_t                req_inv_weight;
   sigma_t                     req_sigma;
+  ready_sigma_t               req_tenant_sigma;
   key_t                       req_key;
   logic                       req_new_backlog;
   logic                       req_clamp;
@@ -42,12 +43,12 @@ interface nmt_vtime_if #(
   key_t                       rsp_finish_key;
 
   // Class virtual time seen by decisions, D_V charges behind
-  tag_t                       class_vtime     [CLASSES];
+  tag_t                       class_vtime      [CLASSES];
 
   // Entry w is the class history w charges ahead of class_vtime. Only the
   // listing pipeline of the real-time scheduler reads it.
   /* verilator lint_off UNUSEDSIGNAL */
-  tag_t                       class_window    [CLASSES] [VT_WINDOW];
+  tag_t                       class_window     [CLASSES] [VT_WINDOW];
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Initialization walk finished
@@ -66,6 +67,7 @@ interface nmt_vtime_if #(
       input req_len,
       input req_inv_weight,
       input req_sigma,
+      input req_tenant_sigma,
       input req_key,
       input req_new_backlog,
       input req_clamp,
@@ -96,6 +98,7 @@ interface nmt_vtime_if #(
       output req_len,
       output req_inv_weight,
       output req_sigma,
+      output req_tenant_sigma,
       output req_key,
       output req_new_backlog,
       output req_clamp,
@@ -126,6 +129,7 @@ interface nmt_vtime_if #(
       input req_len,
       input req_inv_weight,
       input req_sigma,
+      input req_tenant_sigma,
       input req_key,
       input req_new_backlog,
       input req_clamp,

@@ -21,6 +21,7 @@ module nmt_vtime
   localparam int unsigned HIGH_W = TAG_W - LOW_W;
   localparam int unsigned KEY_LSB = TAG_FRAC_W;
   localparam int unsigned PRODUCT_W = LEN_W + 32;
+  localparam int unsigned SIGMA_PRODUCT_W = LEN_W + READY_SIGMA_W;
   localparam int unsigned SIGMA_DROP_W = SIGMA_FRAC_W - TAG_FRAC_W;
   localparam int unsigned INC_W = VT_PRODUCT_W;
   localparam int unsigned HISTORY = D_V + 1;
@@ -43,7 +44,7 @@ module nmt_vtime
     $error("nmt_vtime: PORTS too large for the class history");
   end
 
-  if (INC_W != PRODUCT_W - SIGMA_DROP_W) begin : g_product_check
+  if (INC_W != SIGMA_PRODUCT_W - SIGMA_DROP_W) begin : g_product_check
     $error("nmt_vtime: product width differs from the multiplier");
   end
 
@@ -90,7 +91,7 @@ module nmt_vtime
   logic           [CTX_W-1:0] request_ctx    [  PORTS];
   len_t                       request_len    [  PORTS];
   inv_weight_t                request_weight [  PORTS];
-  sigma_t                     request_sigma  [  PORTS];
+  ready_sigma_t               request_sigma  [  PORTS];
   vtime_product_t             request_product[  PORTS];
   vtime_product_t             product_q      [  PORTS] [ 1:ST_PRE];
   logic                       ready;
@@ -117,10 +118,13 @@ module nmt_vtime
       request[p].clamp       = vt[p].req_clamp;
     end
 
-    assign request_ctx[p]     = vt[p].req_ctx;
-    assign request_len[p]     = vt[p].req_len;
-    assign request_weight[p]  = vt[p].req_inv_weight;
-    assign request_sigma[p]   = vt[p].req_sigma;
+    assign request_ctx[p] = vt[p].req_ctx;
+    assign request_len[p] = vt[p].req_len;
+    assign request_weight[p] = vt[p].req_inv_weight;
+    // A tenant charge takes the sigma_t in force for its tenant, and a class
+    // charge its programmed class sigma.
+    assign request_sigma[p] = (vt[p].req_level == VT_TENANT) ? vt[p].req_tenant_sigma :
+        READY_SIGMA_W'(vt[p].req_sigma);
     assign request_product[p] = vt[p].req_product;
 
     for (genvar c = 0; c < CLASSES; c++) begin : g_class_out
@@ -194,7 +198,7 @@ module nmt_vtime
   for (genvar p = 0; p < PORTS; p++) begin : g_mul
     nmt_vtime_mul #(
         .A_W   (LEN_W),
-        .B_W   (SIGMA_W),
+        .B_W   (READY_SIGMA_W),
         .DROP_W(SIGMA_DROP_W)
     ) u_sigma_mul (
         .clk    (vt[0].clk),

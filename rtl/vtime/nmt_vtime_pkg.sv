@@ -19,8 +19,8 @@ package nmt_vtime_pkg;
     VT_CLASS  = 1'b1
   } vtime_level_e;
 
-  // Increment L x sigma at tag resolution
-  localparam int unsigned VT_PRODUCT_W = LEN_W + SIGMA_W - (SIGMA_FRAC_W - TAG_FRAC_W);
+  // Increment L x sigma at tag resolution, wide enough for a tenant sigma
+  localparam int unsigned VT_PRODUCT_W = LEN_W + READY_SIGMA_W - (SIGMA_FRAC_W - TAG_FRAC_W);
   typedef logic [VT_PRODUCT_W-1:0] vtime_product_t;
 
   // Cycles from request to response, and request ports of a full unit
