@@ -11,6 +11,7 @@ SYN_UNITS += csr:nmt_csr:rtl/csr/csr.f
 SYN_UNITS += vtime:nmt_vtime:rtl/vtime/vtime.f:NUM_TENANTS=64
 SYN_UNITS += shaper:nmt_shaper:rtl/shaper/shaper.f:NUM_TENANTS=64
 SYN_UNITS += release:nmt_release_flat:rtl/release/release_core.f:NUM_FLOWS=4096:NUM_TENANTS=64
+SYN_UNITS += weight:nmt_ready_weight_flat:rtl/weight/weight_flat.f:NUM_FLOWS=4096:NUM_TENANTS=64
 
 .PHONY: synth pnr syn-tools
 

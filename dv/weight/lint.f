@@ -1,3 +1,2 @@
--f rtl/weight/weight.f
+-f rtl/weight/weight_flat.f
 rtl/chk/nmt_ready_weight_chk.sv
-dv/weight/nmt_ready_weight_harness.sv

@@ -1,7 +1,7 @@
 // ============================================================================
-// nmt_ready_weight_harness.sv : nmt_ready_weight with flat ports for lint
+// nmt_ready_weight_flat.sv : nmt_ready_weight with flat ports
 // ============================================================================
-module nmt_ready_weight_harness
+module nmt_ready_weight_flat
   import nmt_pkg::*;
 #(
     parameter int unsigned NUM_FLOWS    = nmt_pkg::FLOWS,
