@@ -11,27 +11,30 @@ flow configuration (``syn/config.mk``) and one constraint file
 (``syn/constraints.sdc``) serve the top level and the unit builds. The make
 targets are listed in the following table.
 
-================== ============== ======================== ===================
-Target             Top            Sources and parameters   Flow stages
-================== ============== ======================== ===================
-synth              nmt_top        ``rtl/nmt_full.f``       synthesis
-pnr                nmt_top        ``rtl/nmt_reduced.f``    synthesis to finish
-synth-unit-olist   nmt_olist_flat ``rtl/olist/olist.f``    synthesis
-                                  with PARENTS=64,
-                                  POOL_SIZE=192 and
-                                  LOC_DEPTH=4096
-synth-unit-csr     nmt_csr        ``rtl/csr/csr.f``        synthesis
-synth-unit-vtime   nmt_vtime      ``rtl/vtime/vtime.f``    synthesis
-                                  with NUM_TENANTS=64
-                                  and two ports
-synth-unit-shaper  nmt_shaper     ``rtl/shaper/shaper.f``  synthesis
-                                  with NUM_TENANTS=64
-                                  and two ports
-pnr-unit-olist     nmt_olist_flat as synth-unit-olist      synthesis to finish
-stat-unit-olist    nmt_olist_flat as synth-unit-olist      synthesis with the
-                                                           hierarchy kept
-pnr-unit-csr       nmt_csr        as synth-unit-csr        synthesis to finish
-================== ============== ======================== ===================
+================== ===================== ============================ ===================
+Target             Top                   Sources and parameters       Flow stages
+================== ===================== ============================ ===================
+synth              nmt_top               ``rtl/nmt_full.f``           synthesis
+pnr                nmt_top               ``rtl/nmt_reduced.f``        synthesis to finish
+synth-unit-olist   nmt_olist_flat        ``rtl/olist/olist.f``        synthesis
+                                         with PARENTS=64,
+                                         POOL_SIZE=192 and
+                                         LOC_DEPTH=4096
+synth-unit-csr     nmt_csr               ``rtl/csr/csr.f``            synthesis
+synth-unit-vtime   nmt_vtime             ``rtl/vtime/vtime.f``        synthesis
+                                         with NUM_TENANTS=64
+                                         and two ports
+synth-unit-shaper  nmt_shaper            ``rtl/shaper/shaper.f``      synthesis
+                                         with NUM_TENANTS=64
+                                         and two ports
+synth-unit-weight  nmt_ready_weight_flat ``rtl/weight/weight_flat.f`` synthesis
+                                         with NUM_FLOWS=4096
+                                         and NUM_TENANTS=64
+pnr-unit-olist     nmt_olist_flat        as synth-unit-olist          synthesis to finish
+stat-unit-olist    nmt_olist_flat        as synth-unit-olist          synthesis with the
+                                                                      hierarchy kept
+pnr-unit-csr       nmt_csr               as synth-unit-csr            synthesis to finish
+================== ===================== ============================ ===================
 
 The flow is called once per target, with the top, the file list and the
 parameters on the command line. ``syn/config.mk`` expands the file list
@@ -141,6 +144,7 @@ synth              14,682    2,363      0      1,977.2      0            710.0
 synth-unit-csr     33,813    4,745      0      4,544.4      0            714.0
 synth-unit-shaper  120,545   25,904     32     19,046.3     3,268.6      778.1
 synth-unit-vtime   205,847   22,868     0      25,307.8     0            664.2
+synth-unit-weight  75,173    6,131      64     9,163.2      17,977.3     571.1
 ================== ========= ========== ====== ============ ============ ==========
 
 No path has negative slack in these builds. The top level holds the register
@@ -149,6 +153,12 @@ register outputs that no unit reads yet are removed. In nmt_csr the worst
 paths run from ``rst_n`` to the reset-gated ready and valid outputs. The worst
 path between registers is in the multipliers of nmt_csr_sigma_check, with 28
 cells and 944.8 ps of slack.
+
+In the nmt_ready_weight build the worst paths run from the input ports to
+the write ports of the flow weight macros (two copies of 32 macros of
+128 x 64), and the one-cycle update of W_t and the digit stages of the
+divider have more slack than this figure. At 64 tenants W_t takes 2,752
+flip-flops and the divider about 3,000.
 
 In the two-port nmt_vtime and nmt_shaper builds the worst paths also run
 from ``rst_n`` to the ready and valid outputs, so the update stages with
