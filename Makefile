@@ -85,14 +85,7 @@ KNOWN_FAIL := test-top-visibility test-top-reset-traffic-paced \
               test-top-refill-exact test-top-meet-cycle test-model-fair-lead \
               test-top-one-per-slot test-top-pending-twice test-top-move-back \
               test-top-tenant-cmd-slots \
-              test-olist-dirty-stream test-olist-narrow-dirty-stream test-olist-fixup \
-              test-olist-narrow-fixup test-olist-moved-extract \
-              test-olist-narrow-moved-extract test-olist-freed-decision \
-              test-olist-narrow-freed-decision test-olist-two-winners-waits \
-              test-olist-narrow-two-winners-waits test-olist-narrow-pushed-split-waits \
-              test-olist-pushed-split-options-waits test-olist-bound-waits \
-              test-olist-bound-listed-waits test-olist-narrow-bound-listed-waits \
-              test-olist-extract-option-waits test-olist-narrow-extract-option-waits
+              test-olist-slot-stream test-olist-narrow-slot-stream
 
 # The listed tests run side by side once the others are through, so that
 # every testbench they need is already built.

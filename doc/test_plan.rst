@@ -220,6 +220,11 @@ test-olist-one-sublist                  Random traffic on parents that never fil
 test-olist-one-sublist-flops            The same with descriptor rows in flops
 test-olist-fwd-narrow-alternate         The alternating stream at ``ENTRIES`` = 4, which
                                         reaches the one-pass tail move
+test-olist-slot-stream                  PUSH, EXTRACT and DEQ_HEAD back to back on one parent
+                                        whose entries fit in one partly full sublist (fails
+                                        on any wait other than the cycle after an acceptance
+                                        on the parent)
+test-olist-narrow-slot-stream           The same at ``ENTRIES`` = 4 and ``SLOTS`` = 8
 test-olist-dirty-stream                 PUSH_DEQ stream on one parent over groups of at least
                                         ``ENTRIES`` + 1 entries, one decision per slot walking
                                         the groups forward and backward, each taking the first
@@ -268,7 +273,7 @@ rate-olist                              Operations per cycle, each with its perf
                                         figure
 ======================================= =====================================================
 
-The tests from test-olist-dirty-stream to ``test-olist-*-waits`` also check
+The tests from test-olist-slot-stream to ``test-olist-*-waits`` also check
 the waits of section 6.8 of the Normanton-TM Ordered-List Engine
 specification (plusarg ``+waits``). A cycle in which a request is offered
 and none is accepted is a wait, and perf_hazard_stall or perf_bank_stall

@@ -354,6 +354,7 @@ module nmt_olist_tb
 
   // Waits at the ports
   bit                  wait_check;
+  bit                  slot_check;
   int unsigned         wait_cycles;
   int unsigned         wait_same_parent;
   int unsigned         wait_counted;
@@ -381,6 +382,7 @@ module nmt_olist_tb
     idle_cycles   = 0;
     init_seen     = 1'b0;
     wait_open     = 1'b0;
+    slot_check    = 1'b0;
     accept_parent = -1;
     dec_q.delete();
     mnt_q.delete();
@@ -834,6 +836,7 @@ module nmt_olist_tb
       wait_cycles++;
       parent = bus.dec_valid ? int'(bus.dec_parent) : int'(bus.mnt_parent);
       if (parent == accept_parent && accept_cycle == cycle - 1) wait_same_parent++;
+      else if (slot_check) fail_kind("slot", $sformatf("request on parent %0d waited", parent));
     end
     if (dec_take || mnt_take) begin
       accept_parent = dec_take ? int'(bus.dec_parent) : int'(bus.mnt_parent);

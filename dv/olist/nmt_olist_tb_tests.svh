@@ -591,6 +591,7 @@
     parent = (stream_parents == 1) ? 0 : int'(rnd(stream_parents));
     if (stream_kind == STREAM_CLAMP) return clamp_request(parent);
     if (stream_kind == STREAM_DIRTY) return dirty_request();
+    if (stream_kind == STREAM_SLOT) return slot_request();
 
     if (stream_kind == STREAM_ALTERNATE) begin
       // Even decisions see every entry eligible, odd ones only early keys
@@ -2208,6 +2209,63 @@
   endtask
 
   // --------------------------------------------------------------------------
+  // One sublist, one request per slot
+  // --------------------------------------------------------------------------
+  // PUSH, EXTRACT and DEQ_HEAD back to back on one parent whose entries fit
+  // in one partly full sublist. Each request has one lane, no neighbour, no
+  // clamp and no new sublist, so the only wait that the specification
+  // allows is the cycle after an acceptance on the same parent.
+  localparam int STREAM_SLOT = 4;
+
+  int slot_ids  [$];
+  int slot_ranks[$];
+
+  function request_t slot_request();
+    int id;
+    int at;
+    int rank;
+    int low;
+    int high;
+    low  = (ENTRIES >= 8) ? ENTRIES / 4 : 1;
+    high = ENTRIES - 1;
+    if (slot_ids.size() < high && (slot_ids.size() <= low || chance(50))) begin
+      id = id_take();
+      if (id < 0) $fatal(1, "id pool exhausted");
+      rank = window_value(0);
+      at = 0;
+      while (at < slot_ids.size() && key_le(24'(slot_ranks[at]), 24'(rank))) at++;
+      slot_ids.insert(at, id);
+      slot_ranks.insert(at, rank);
+      return stream_entry(OL_PUSH, 0, id, rank, window_value(0), 0);
+    end
+    at = chance(20) ? 0 : int'(rnd(slot_ids.size()));
+    id = slot_ids[at];
+    slot_ids.delete(at);
+    slot_ranks.delete(at);
+    if (at == 0 && chance(50)) return stream_entry(OL_DEQ_HEAD, 0, 0, 0, 0, 0);
+    return stream_entry(OL_EXTRACT, 0, id, 0, 0, 0);
+  endfunction
+
+  task automatic test_slot_stream(input int count);
+    int rank;
+    back_to_back();
+    if (!LOC_EN) $fatal(1, "the slot stream extracts by id");
+    stream_reset(STREAM_SLOT, 1, 0);
+    slot_ids.delete();
+    slot_ranks.delete();
+    for (int i = 0; i < ((ENTRIES >= 8) ? ENTRIES / 2 : 2); i++) begin
+      put(DEC, slot_request());
+    end
+    wait_quiet();
+    slot_check = 1'b1;
+    run_stream(count);
+    slot_check = 1'b0;
+    $display("slot stream: %0d entries at the end, %0d waits one cycle after an acceptance",
+             slot_ids.size(), wait_same_parent);
+    empty_parent(0);
+  endtask
+
+  // --------------------------------------------------------------------------
   // Dirty-sublist stream
   // --------------------------------------------------------------------------
   // One parent holds DIRTY_GROUPS groups of entries, each group a rank range
@@ -2508,6 +2566,7 @@
       "fixup":        test_fixup(count);
       "moved-extract": test_moved_extract(count);
       "freed-decision": test_freed_decision(count);
+      "slot-stream":  test_slot_stream(count);
       "directed": begin
         test_split_borrow(count / 10);
         test_pushed_split(count / 10);

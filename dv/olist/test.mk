@@ -141,6 +141,19 @@ olist_log = $(OLIST_BUILD)/run/$(call olist_word,$(1),1).log
 
 $(foreach t,$(OLIST_TESTS),$(eval $(call OLIST_TEST_RULE,$(t),$(call olist_log,$(t)))))
 
+# One parent whose entries fit in one sublist, where a request may wait
+# only in the cycle after an acceptance on its parent. The testbench mock
+# stalls at random, so tbcheck-olist leaves these out.
+OLIST_SLOT_TESTS := \
+  slot-stream:reduced:slot-stream:slot-stream-agrimony:+ops=3000+waits \
+  narrow-slot-stream:narrow:slot-stream:narrow-slot-stream-betony:+ops=3000+waits
+
+OLIST_SLOT_TARGETS := $(foreach t,$(OLIST_SLOT_TESTS),test-olist-$(call olist_word,$(t),1))
+TESTS += $(OLIST_SLOT_TARGETS)
+.PHONY: $(OLIST_SLOT_TARGETS)
+
+$(foreach t,$(OLIST_SLOT_TESTS),$(eval $(call OLIST_TEST_RULE,$(t),$(call olist_log,$(t)))))
+
 # Random same-parent streams at ENTRIES = 4 over several seeds, with both
 # options on the even seeds. The short set runs in make test, the long set
 # only under its own target. Every seed runs, and any failure fails the set.
