@@ -232,25 +232,6 @@ runs in make test and is reported there without failing the run.
      - nmt_sched_cmd.sv holds about 700 lines of logic after the flush walk
        was split off (nmt_sched_cmd_flush.sv), and nmt_ctl.sv about 910
        lines. Neither is split further.
-   * - Decisions behind maintenance traffic
-     - A request waits at its port while an operation on its parent is in
-       flight, and a maintenance request that has waited ``MNT_SHARE``
-       cycles is accepted first (list engine specification, section 3.2).
-       On one parent every such wait is longer than ``MNT_SHARE`` cycles,
-       so a steady stream of maintenance requests on the parent is
-       accepted ahead of its decisions until the maintenance port falls
-       idle.
-   * - test-olist-slot-stream, test-olist-narrow-slot-stream
-     - Fail, because operations on one parent do not overlap yet. Each
-       PUSH, EXTRACT and DEQ_HEAD of these streams fits in one partly full
-       sublist, so section 6.8 of the Normanton-TM Ordered-List Engine
-       specification allows a request to wait only in the cycle after the
-       acceptance of the one before on its parent. The engine holds it
-       until that operation's last write, about 9 cycles per operation, and
-       the runs see 21,587 (reduced, 3,214 operations) and 21,012 (narrow,
-       3,012 operations) waits beyond that cycle. Every response matches the
-       model, every wait raises perf_hazard_stall, and perf_replay stays at
-       zero.
    * - test-release-engine-group, test-release-engine-tenant
      - Fail. With the list engine RTL the unit takes only part of a
        one-group burst (1,024 flows, or 64 tenants, due in one ns) before
@@ -275,18 +256,19 @@ runs in make test and is reported there without failing the run.
        in service, and a rate set while the flow is in service is used for
        the advance of the frame already granted, one grant early.
    * - List engine rate
-     - Missed. make rate-olist measures 0.105 operations per cycle for
+     - Missed. make rate-olist measures 0.111 operations per cycle for
        the mixed-weight stream and 0.111 for the clamp-heavy stream on
-       one parent against 0.5, 0.687 over 64 parents against 1.0, and
-       0.080 for the one-parent stream with both decision options,
-       with perf_hazard_stall at 64,022, 63,992, 3,637 and 87,932,
-       perf_bank_stall at 4,077, 0, 0 and 4,221, and
+       one parent against 0.5, 0.844 over 64 parents against 1.0, and
+       0.079 for the one-parent stream with both decision options,
+       with perf_hazard_stall at 64,291, 63,991, 3,810 and 88,571,
+       perf_bank_stall at 61, 0, 0 and 4,730, and
        perf_replay at zero over the 8,000 operations of each stream. The
        engine has the stages of the Normanton-TM Ordered-List Engine
        specification, section 6.1, but operations on one parent do not
        overlap (section 7.1 of that specification), so one parent takes
        about nine cycles per operation and more when a repair follows.
-       Over 64 parents a request on a busy parent holds the port. The dirty
+       Over 64 parents a second request that meets a busy parent while the
+       one parking register is taken holds the port. The dirty
        sublists, forwarded rows, write buffer and kept minimums of section 6
        that let operations on one parent run one slot apart are not built.
    * - List engine borrows by repair

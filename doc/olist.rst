@@ -562,12 +562,18 @@ No free sublist for a split or a new sublist    P             perf_bank_stall
 The RTL implements the ports and the behaviour of sections 3 and 4 with the
 stages A to W of section 6.1, each with its own valid and hold. Operations
 on different parents overlap in every stage, but operations on one parent
-do not. A parent is busy from the acceptance of a request until the cycle
-after the W stage of its last operation, and a request on a busy parent
-waits at the port and raises ``perf_hazard_stall``. Every row that an
+do not. A parent is busy from the start of an operation in A until the end of its
+last W cycle. A request that cannot start is accepted into one parking
+register, so that requests on other parents behind it are accepted, and it
+starts as soon as its parent is free. A later request on the parked
+request's parent, or any request while the register is taken and the
+request cannot start, waits at the port. Each cycle in which a parked or
+offered request waits raises ``perf_hazard_stall``. Every row that an
 operation compares is therefore read from the RAM after the last write of
 its sublist, and its descriptor is read from the descriptor RAM in A, lands
-in a held entry at the end of H and is written back one cycle after W.
+in a held entry at the end of H and is written back one cycle after W. An
+operation that starts in the cycle of that write-back takes the written row
+in place of the RAM read.
 Nothing is sent back to an earlier stage and nothing makes a second pass,
 so ``perf_replay`` is never raised. An idle engine accepts a request in the
 cycle it is offered and answers 8 cycles later.
@@ -676,10 +682,10 @@ stream.
 =================== ====== ===== ================= =============== ===========
 Stream              Target Rate  perf_hazard_stall perf_bank_stall perf_replay
 =================== ====== ===== ================= =============== ===========
-One parent, mixed   0.5    0.105 64,022            4,077           0
-One parent, clamp   0.5    0.111 63,992            0               0
-64 parents          1.0    0.687 3,637             0               0
-One parent, options 0.5    0.080 87,932            4,221           0
+One parent, mixed   0.5    0.111 64,291            61              0
+One parent, clamp   0.5    0.111 63,991            0               0
+64 parents          1.0    0.844 3,810             0               0
+One parent, options 0.5    0.079 88,571            4,730           0
 =================== ====== ===== ================= =============== ===========
 
 On one parent the rate is set by the nine cycles from A to the end of W
@@ -687,5 +693,5 @@ and by the repairs, since an operation on the parent starts only when the
 one before it has been written back. The hazard waits are the cycles in
 which a request waits for its busy parent. The bank waits come from
 operations whose rows share a bank, in P for the reads and in W for the
-writes. Over 64 parents a request on a busy parent holds the port for the
-requests behind it.
+writes. Over 64 parents a second request that meets a busy parent while
+the parking register is taken holds the port for the requests behind it.

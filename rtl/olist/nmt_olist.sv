@@ -105,6 +105,15 @@ module nmt_olist
   olist_op_e                  pick_op;
   logic        [PARENT_W-1:0] pick_parent;
   logic                       pick_busy;
+  request_t                   port_req;
+  logic                       side_valid_q;
+  request_t                   side_req_q;
+  logic                       side_busy;
+  logic                       side_issue;
+  logic                       direct_ok;
+  logic                       park_ok;
+  logic                       direct;
+  logic                       park;
   request_t                   a_req;
   logic                       a_valid;
   logic                       loc_known;
@@ -125,17 +134,29 @@ module nmt_olist
 
   always_comb begin
     pick_busy = 1'b0;
+    side_busy = 1'b0;
     for (int unsigned parent = 0; parent < PARENTS; parent++) begin
       if (32'(pick_parent) == parent) begin
         pick_busy = busy_q[parent];
       end
+      if (32'(side_req_q.parent) == parent) begin
+        side_busy = busy_q[parent];
+      end
     end
   end
 
-  // A repair takes the slot ahead of every request.
+  // A repair takes the slot ahead of every request, and the parked request
+  // goes next. A request that cannot start is parked in one register, so
+  // that requests on other parents behind it are accepted. A later request
+  // on the parked request's parent waits at the port, which keeps the
+  // order of requests on every parent.
   assign repair_take = init_done_q && repair_valid && h_ready && held_any_free;
-  assign port_enable = init_done_q && rst_n && h_ready && held_any_free && !repair_valid &&
-      !pick_busy;
+  assign side_issue  = init_done_q && side_valid_q && !side_busy && h_ready && held_any_free &&
+      !repair_valid;
+  assign direct_ok   = h_ready && held_any_free && !repair_valid && !side_issue && !pick_busy &&
+      !(side_valid_q && side_req_q.parent == pick_parent);
+  assign park_ok = !side_valid_q;
+  assign port_enable = init_done_q && rst_n && (direct_ok || park_ok);
 
   nmt_olist_arbiter #(
       .MNT_SHARE(MNT_SHARE)
@@ -150,8 +171,26 @@ module nmt_olist
       .take_mnt (take_mnt)
   );
 
-  assign accept        = take_dec || take_mnt;
-  assign a_valid       = accept || repair_take;
+  assign accept  = take_dec || take_mnt;
+  assign direct  = accept && direct_ok;
+  assign park    = accept && !direct_ok;
+  assign a_valid = direct || repair_take || side_issue;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      side_valid_q <= 1'b0;
+    end else if (park) begin
+      side_valid_q <= 1'b1;
+    end else if (side_issue) begin
+      side_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (park) begin
+      side_req_q <= port_req;
+    end
+  end
   assign bus.dec_ready = take_dec;
   assign bus.mnt_ready = take_mnt;
   assign bus.perf_op   = accept;
@@ -160,34 +199,38 @@ module nmt_olist
   always_comb begin
     logic decision;
     logic options;
-    a_req             = '0;
-    decision          = !pick_mnt;
-    a_req.op          = pick_op;
-    a_req.parent      = pick_parent;
-    a_req.tag         = pick_mnt ? bus.mnt_tag : bus.dec_tag;
-    a_req.held        = held_free;
-    a_req.entry       = pick_mnt ? bus.mnt_entry : bus.dec_entry;
-    a_req.key         = pick_mnt ? bus.mnt_key : bus.dec_key;
-    options           = decision && (pick_op == OL_DEQ || pick_op == OL_PUSH_DEQ);
-    a_req.bound_valid = options && bus.dec_bound_valid;
-    a_req.bound       = bus.dec_bound;
-    a_req.ext_valid   = options && bus.dec_ext_valid && LOC_EN;
-    a_req.ext_bad     = options && bus.dec_ext_valid && !LOC_EN;
-    a_req.ext_id      = (pick_op == OL_EXTRACT) ? a_req.entry.id : bus.dec_ext_id;
+    port_req             = '0;
+    decision             = !pick_mnt;
+    port_req.op          = pick_op;
+    port_req.parent      = pick_parent;
+    port_req.tag         = pick_mnt ? bus.mnt_tag : bus.dec_tag;
+    port_req.held        = held_free;
+    port_req.entry       = pick_mnt ? bus.mnt_entry : bus.dec_entry;
+    port_req.key         = pick_mnt ? bus.mnt_key : bus.dec_key;
+    options              = decision && (pick_op == OL_DEQ || pick_op == OL_PUSH_DEQ);
+    port_req.bound_valid = options && bus.dec_bound_valid;
+    port_req.bound       = bus.dec_bound;
+    port_req.ext_valid   = options && bus.dec_ext_valid && LOC_EN;
+    port_req.ext_bad     = options && bus.dec_ext_valid && !LOC_EN;
+    port_req.ext_id      = (pick_op == OL_EXTRACT) ? port_req.entry.id : bus.dec_ext_id;
     case (pick_op)
-      OL_PUSH:     a_req.kind = KIND_PUSH;
-      OL_DEQ:      a_req.kind = KIND_DEQ;
-      OL_PUSH_DEQ: a_req.kind = KIND_PUSH_DEQ;
-      OL_EXTRACT:  a_req.kind = LOC_EN ? KIND_EXTRACT : KIND_BAD;
-      OL_DEQ_HEAD: a_req.kind = KIND_DEQ_HEAD;
-      default:     a_req.kind = KIND_BAD;
+      OL_PUSH:     port_req.kind = KIND_PUSH;
+      OL_DEQ:      port_req.kind = KIND_DEQ;
+      OL_PUSH_DEQ: port_req.kind = KIND_PUSH_DEQ;
+      OL_EXTRACT:  port_req.kind = LOC_EN ? KIND_EXTRACT : KIND_BAD;
+      OL_DEQ_HEAD: port_req.kind = KIND_DEQ_HEAD;
+      default:     port_req.kind = KIND_BAD;
     endcase
     if (repair_take) begin
       a_req        = '0;
       a_req.kind   = KIND_REPAIR;
       a_req.parent = repair_parent;
-      a_req.held   = held_free;
+    end else if (side_issue) begin
+      a_req = side_req_q;
+    end else begin
+      a_req = port_req;
     end
+    a_req.held      = held_free;
     a_req.loc_known = loc_known;
   end
 
@@ -216,9 +259,9 @@ module nmt_olist
     logic [WORD_IDX_W-1:0] read_word;
     logic [LOC_ADDR_W-1:0] read_index;
 
-    assign set_word   = WORD_IDX_W'(loc_wr_addr >> BIT_W);
+    assign set_word   = WORD_IDX_W'(32'(loc_wr_addr) >> BIT_W);
     assign read_index = LOC_ADDR_W'(loc_id);
-    assign read_word  = WORD_IDX_W'(read_index >> BIT_W);
+    assign read_word  = WORD_IDX_W'(32'(read_index) >> BIT_W);
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -376,7 +419,7 @@ module nmt_olist
       busy_q <= '0;
     end else begin
       for (int unsigned parent = 0; parent < PARENTS; parent++) begin
-        if (accept && 32'(pick_parent) == parent) begin
+        if (a_valid && a_req.kind != KIND_REPAIR && 32'(a_req.parent) == parent) begin
           busy_q[parent] <= 1'b1;
         end else if (last_valid && !last_repair && 32'(last_parent) == parent) begin
           busy_q[parent] <= 1'b0;
@@ -717,9 +760,10 @@ module nmt_olist
   // the two wait counters.
   logic offered;
 
-  assign offered               = init_done_q && (bus.dec_valid || bus.mnt_valid);
-  assign bus.perf_replay       = 1'b0;
-  assign bus.perf_bank_stall   = plan_bank_wait || plan_pool_wait || write_bank_wait;
-  assign bus.perf_hazard_stall = offered && !accept && !bus.perf_bank_stall;
+  assign offered = init_done_q && (bus.dec_valid || bus.mnt_valid);
+  assign bus.perf_replay = 1'b0;
+  assign bus.perf_bank_stall = plan_bank_wait || plan_pool_wait || write_bank_wait;
+  assign bus.perf_hazard_stall = ((offered && !accept) || (side_valid_q && !side_issue)) &&
+      !bus.perf_bank_stall;
 
 endmodule
