@@ -232,6 +232,17 @@ runs in make test and is reported there without failing the run.
      - nmt_sched_cmd.sv holds about 700 lines of logic after the flush walk
        was split off (nmt_sched_cmd_flush.sv), and nmt_ctl.sv about 910
        lines. Neither is split further.
+   * - test-olist-slot-stream, test-olist-narrow-slot-stream
+     - Fail, because operations on one parent do not overlap yet. Each
+       PUSH, EXTRACT and DEQ_HEAD of these streams fits in one partly full
+       sublist, so section 6.8 of the Normanton-TM Ordered-List Engine
+       specification allows a request to wait only in the cycle after the
+       acceptance of the one before on its parent. The engine holds it
+       until that operation's last write, about 9 cycles per operation, and
+       the runs see 21,587 (reduced, 3,214 operations) and 21,012 (narrow,
+       3,012 operations) waits beyond that cycle. Every response matches the
+       model, every wait raises perf_hazard_stall, and perf_replay stays at
+       zero.
    * - test-release-engine-group, test-release-engine-tenant
      - Fail. With the list engine RTL the unit takes only part of a
        one-group burst (1,024 flows, or 64 tenants, due in one ns) before
