@@ -162,14 +162,6 @@ runs in make test and is reported there without failing the run.
      - No passing top-level test flushes a tenant and then reuses its flows
        in another tenant before flushing it again, so the flush walk's links
        after a flush are checked only by the unit test test-sched-flush-walk.
-   * - Starvation tests and decision rate
-     - test-top-errors (starvation bit), test-top-starvation and
-       test-top-alarm-class-change starve class 1 with a flood of four
-       class-0 tenants. The flood holds class 0 busy only while decisions are
-       far apart. A scheduler that decides every slot serves class 1 between
-       the flood tenants' refills, as the block specification allows (section
-       6.13), and the alarm then never rises, so these tests need a flood of
-       at least N_REF / 2 class-0 tenants before the decision rate rises.
    * - test-top-pending-twice
      - Fails because its case is not reached. With decisions about 88 cycles
        apart, none of the 32 event activations and none of the 32 release

@@ -646,6 +646,14 @@ test-top-move-rebase        A runner flow takes its tenant's virtual time far
                             within one frame of the new tenant's virtual time
 =========================== ====================================================
 
+The starvation tests (test-top-errors, test-top-starvation and
+test-top-alarm-class-change) flood class 0 with 48 tenants of two flows each,
+more than the N_REF / 2 tenants that a decision in every slot needs while the
+tenants decided in the last N_REF cycles refill. Each flood flow is topped up
+to two frames in every cycle while the flood runs and the grant channel is
+always ready, so class 0 stays backlogged at any decision rate and only class
+priority holds the victims back.
+
 test-top-alarm-class-change checks the starvation alarm of a class that a
 class change fills. A listed tenant is moved into an empty class with an age
 limit while class 0 floods. Into a paused class, the alarm must rise the limit

@@ -61,12 +61,12 @@ class nmt_test_alarm_move extends nmt_cmd_test_base;
     reg_data_t value;
 
     bring_up();
-    first_tenant = env.rng.below(TENANTS - 8);
-    first_flow   = env.rng.below(FLOWS / 16) * 16;
-    mover        = first_tenant + 4;
-    open_mover   = first_tenant + 5;
-    mover_flows  = '{first_flow + 8, first_flow + 9};
-    open_flows   = '{first_flow + 10, first_flow + 11};
+    first_tenant = env.rng.below(TENANTS - FLOOD_TENANTS - 2);
+    first_flow   = env.rng.below((FLOWS - FLOOD_FLOWS - 16) / 16) * 16;
+    mover        = first_tenant + FLOOD_TENANTS;
+    open_mover   = first_tenant + FLOOD_TENANTS + 1;
+    mover_flows  = '{first_flow + FLOOD_FLOWS, first_flow + FLOOD_FLOWS + 1};
+    open_flows   = '{first_flow + FLOOD_FLOWS + 2, first_flow + FLOOD_FLOWS + 3};
     sigma        = scenario_sigma(2 * scenario_weight(INV_WEIGHT_ONE));
     setup_flood(first_tenant, first_flow);
     set_class_sigma(SOURCE, sigma);
@@ -83,7 +83,7 @@ class nmt_test_alarm_move extends nmt_cmd_test_base;
     set_pause(PAUSED_TARGET, 1'b1);
 
     // Class 0 floods, and the movers get their backlog in the paused source
-    flood(20);
+    start_flood();
     enable(1'b1);
     env.watchdog.expect_progress("first flood grant", 5000);
     while (grants_seen() == 0) @(env.sys.cb);
@@ -117,6 +117,7 @@ class nmt_test_alarm_move extends nmt_cmd_test_base;
     expect_status(SOURCE, 32'h1, "source emptied while paused");
 
     // The flood ends and both movers are served in their new classes
+    stop_flood();
     drain(60_000, "flood and movers");
     nmt_tb_log::check(class_grants(PAUSED_TARGET) == mover_flows.size() &&
                       class_grants(OPEN_TARGET) == open_flows.size() &&

@@ -334,23 +334,54 @@ class nmt_cmd_test_base extends nmt_scenario_base;
   // --------------------------------------------------------------------------
   // Class 0 flood
   // --------------------------------------------------------------------------
-  // Four tenants of two flows each in class 0, so that a listed class 0
-  // tenant is there for every decision while the others refill.
+  // A decision slot of class 0 needs a listed class-0 tenant while the
+  // tenants decided in the last N_REF cycles refill, so the flood has more
+  // than N_REF / 2 tenants. Two flows each leave a tenant another head when
+  // its granted flow is in service. Every flood flow is topped up to
+  // FLOOD_DEPTH frames while the flood runs, so that no flow goes idle
+  // however fast class 0 is served, and little is left to drain after it.
+  localparam int unsigned FLOOD_TENANTS = N_REFILL / 2 + 16;
+  localparam int unsigned FLOOD_FLOWS = 2 * FLOOD_TENANTS;
+  localparam int unsigned FLOOD_DEPTH = 2;
+
   int unsigned flood_flows[$];
+  bit          flood_on = 1'b0;
 
   task automatic setup_flood(int unsigned first_tenant, int unsigned first_flow);
     int unsigned flows[$];
-    set_class_sigma(0, scenario_sigma(4 * scenario_weight(INV_WEIGHT_ONE)));
+    set_class_sigma(0, scenario_sigma(FLOOD_TENANTS * scenario_weight(INV_WEIGHT_ONE)));
     flood_flows.delete();
-    for (int t = 0; t < 4; t++) begin
+    for (int t = 0; t < FLOOD_TENANTS; t++) begin
       flows = '{first_flow + 2 * t, first_flow + 2 * t + 1};
       setup_tenant(first_tenant + t, 0, INV_WEIGHT_ONE, flows, '{INV_WEIGHT_ONE, INV_WEIGHT_ONE});
       foreach (flows[i]) flood_flows.push_back(flows[i]);
     end
   endtask
 
-  function void flood(int unsigned frames_per_flow);
-    foreach (flood_flows[i]) frames(flood_flows[i], frames_per_flow, LEN_MIN, LEN_MAX);
+  function void top_up_flood();
+    foreach (flood_flows[i]) begin
+      int unsigned flow = flood_flows[i];
+      while (!env.qm.frames.exists(flow) || env.qm.frames[flow].size() < FLOOD_DEPTH)
+        env.qm.add_frame(flow, env.rng.range(LEN_MIN, LEN_MAX));
+    end
+  endfunction
+
+  // The grant channel stays ready, so that only class priority holds the
+  // victims back
+  task automatic start_flood();
+    env.dma.pattern = READY_ALWAYS;
+    flood_on        = 1'b1;
+    top_up_flood();
+    fork
+      while (flood_on) begin
+        @(env.sys.cb);
+        if (flood_on) top_up_flood();
+      end
+    join_none
+  endtask
+
+  function void stop_flood();
+    flood_on = 1'b0;
   endfunction
 
   // Grants of one class seen so far

@@ -227,13 +227,13 @@ class nmt_test_errors extends nmt_cmd_test_base;
     reg_data_t value;
     localparam int unsigned LIMIT = 700;
 
-    victim = first_flow + 8;
+    victim = first_flow + FLOOD_FLOWS;
     setup_flood(first_tenant, first_flow);
-    setup_tenant(first_tenant + 4, 1, INV_WEIGHT_ONE, '{victim}, '{INV_WEIGHT_ONE});
+    setup_tenant(first_tenant + FLOOD_TENANTS, 1, INV_WEIGHT_ONE, '{victim}, '{INV_WEIGHT_ONE});
     collect();
     env.master.write_ok(class_reg(1, CLASS_AGE), LIMIT);
     write_at(REG_IRQ_ENABLE, 1 << ERR_STARVATION, '1, effect, "starvation enable");
-    flood(6);
+    start_flood();
     enable(1'b1);
     while (grants_seen() == 0) @(env.sys.cb);
     backlog_one(victim, accepted, "victim of the flood");
@@ -251,6 +251,7 @@ class nmt_test_errors extends nmt_cmd_test_base;
     for (longint c = clear_seen - 8; c <= clear_seen; c++)
       nmt_tb_log::check(!irq_in(c), $sformatf("irq high in cycle %0d before the alarm", c));
 
+    stop_flood();
     drain(40_000, "flood and victim");
     write_at(class_reg(1, CLASS_STATUS), 32'h2, '1, effect, "alarm clear");
     write_at(REG_ERR_STATUS, 1 << ERR_STARVATION, '1, effect, "starvation clear");
@@ -268,8 +269,8 @@ class nmt_test_errors extends nmt_cmd_test_base;
     longint effect;
 
     bring_up();
-    tenant    = env.rng.below(TENANTS - 8);
-    flow_idle = env.rng.below(FLOWS / 16) * 16;
+    tenant    = env.rng.below(TENANTS - FLOOD_TENANTS - 2);
+    flow_idle = env.rng.below((FLOWS - FLOOD_FLOWS - 16) / 16) * 16;
     flow_free = flow_idle + 1;
     setup_tenant(tenant, 3, INV_WEIGHT_ONE, '{flow_idle}, '{INV_WEIGHT_ONE});
     collect();

@@ -44,15 +44,17 @@ class nmt_test_starvation extends nmt_cmd_test_base;
     reg_data_t value;
 
     bring_up();
-    first_tenant = env.rng.below(TENANTS - 8);
-    first_flow   = env.rng.below(FLOWS / 16) * 16;
-    victim       = first_flow + 8;
-    unlimited    = first_flow + 9;
-    paused       = first_flow + 10;
+    first_tenant = env.rng.below(TENANTS - FLOOD_TENANTS - 3);
+    first_flow   = env.rng.below((FLOWS - FLOOD_FLOWS - 16) / 16) * 16;
+    victim       = first_flow + FLOOD_FLOWS;
+    unlimited    = first_flow + FLOOD_FLOWS + 1;
+    paused       = first_flow + FLOOD_FLOWS + 2;
     setup_flood(first_tenant, first_flow);
-    setup_tenant(first_tenant + 4, 1, INV_WEIGHT_ONE, '{victim}, '{INV_WEIGHT_ONE});
-    setup_tenant(first_tenant + 5, 2, INV_WEIGHT_ONE, '{unlimited}, '{INV_WEIGHT_ONE});
-    setup_tenant(first_tenant + 6, 3, INV_WEIGHT_ONE, '{paused}, '{INV_WEIGHT_ONE});
+    setup_tenant(first_tenant + FLOOD_TENANTS, 1, INV_WEIGHT_ONE, '{victim}, '{INV_WEIGHT_ONE});
+    setup_tenant(first_tenant + FLOOD_TENANTS + 1, 2, INV_WEIGHT_ONE, '{unlimited}, '{
+                 INV_WEIGHT_ONE});
+    setup_tenant(first_tenant + FLOOD_TENANTS + 2, 3, INV_WEIGHT_ONE, '{paused}, '{
+                 INV_WEIGHT_ONE});
     collect();
 
     // Limits: class 1 and 3 at the limit, class 2 at zero, class 7 at one
@@ -65,7 +67,7 @@ class nmt_test_starvation extends nmt_cmd_test_base;
     set_pause(3, 1'b1);
 
     // Class 0 floods, then each victim gets one frame
-    flood(12);
+    start_flood();
     enable(1'b1);
     env.watchdog.expect_progress("first flood grant", 5000);
     while (grants_seen() == 0) @(env.sys.cb);
@@ -97,6 +99,7 @@ class nmt_test_starvation extends nmt_cmd_test_base;
     expect_status(3, 32'h2, "class 3 alarm, pause over");
 
     // The flood ends and every victim is served
+    stop_flood();
     drain(80_000, "flood and victims");
     foreach (env.monitor.grants[i])
       if (env.monitor.grants[i].cls == 2) begin
