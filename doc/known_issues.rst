@@ -162,6 +162,14 @@ runs in make test and is reported there without failing the run.
      - No passing top-level test flushes a tenant and then reuses its flows
        in another tenant before flushing it again, so the flush walk's links
        after a flush are checked only by the unit test test-sched-flush-walk.
+   * - test-top-model-slow-engine
+     - Fails. With the engine model answering 256 cycles after each request,
+       the longest answer that the engine specification allows, and its ready
+       low in 5% of cycles, the root checker's a_length_in_time fires and the
+       run stops (make test-top-model-slow-engine). The root takes a
+       decision's length N_VIS - 2 cycles after the decision, and nmt_sched
+       has it only from the tenant-list answer, so a late answer must hold
+       the decisions as a counted wait instead.
    * - test-top-pending-twice
      - Fails because its case is not reached. With decisions about 88 cycles
        apart, none of the 32 event activations and none of the 32 release

@@ -849,29 +849,44 @@ paced       The uniform layout with every fourth flow paced at 10 Gb/s
 ``rate-top-full`` runs the uniform variant at the full build, outside make
 test.
 
-Two targets run on the model build, the reduced top in which the three list
-engines are replaced by the behavioural engine model of the Normanton-TM
-Ordered-List Engine specification. That model applies each request at once,
-answers 16 cycles later and never holds its ready low, so these runs measure
-the decision path alone.
+Three targets run on the model build, the reduced top in which the three
+list engines are replaced by the behavioural engine model of the Normanton-TM
+Ordered-List Engine specification. That model applies each request at once
+and answers a fixed number of cycles later (plusarg ``engine_latency``), and
+holds its ready low in a given percentage of cycles (plusarg
+``engine_stall``). test-top-one-per-slot and rate-top-model run it at 16
+cycles with ready never low, so they measure the decision path alone.
 The build takes the reduced file list without the engine's files and their
 checkers, and is made only by these targets.
 
-======================== =======================================================
-Target                   Drives and checks
-======================== =======================================================
-test-top-one-per-slot    1,024 flows over 64 tenants, all in class 0 and then
-                         spread over classes 0 to 3, events every cycle, the
-                         grant channel always ready, and every 1,000 cycles a
-                         tenant weight command that re-keys a class-0 tenant,
-                         with no engine stalls. Over the counter window every
-                         slot without a decision must be explained by one
-                         increment of CNT_DECISION_WAITS, CNT_PENDING_FULL or
-                         CNT_COMMAND_SLOTS, and no tenant may be decided
-                         twice within N_REF cycles
-rate-top-model           The uniform variant of rate-top, printing the same
-                         figure and counters
-======================== =======================================================
+========================== =====================================================
+Target                     Drives and checks
+========================== =====================================================
+test-top-one-per-slot      1,024 flows over 64 tenants, all in class 0 and then
+                           spread over classes 0 to 3, events every cycle, the
+                           grant channel always ready, and every 1,000 cycles a
+                           tenant weight command that re-keys a class-0 tenant,
+                           with no engine stalls. Over the counter window every
+                           slot without a decision must be explained by one
+                           increment of CNT_DECISION_WAITS, CNT_PENDING_FULL or
+                           CNT_COMMAND_SLOTS, and no tenant may be decided
+                           twice within N_REF cycles
+rate-top-model             The uniform variant of rate-top, printing the same
+                           figure and counters, run twice on the same seed: with
+                           a class-0 tenant re-keyed every 1,000 cycles
+                           (rate-top-model-command) and with a NOP in place of
+                           each command (rate-top-model-nop)
+test-top-model-slow-engine The traffic of test-top-one-per-slot (class variant)
+                           with the engine model answering after 256 cycles,
+                           the longest answer of the Normanton-TM Ordered-List
+                           Engine specification, section 3.3, and its ready low
+                           in 5% of cycles, over a 10,000-cycle window. Every
+                           grant must match the model, CNT_DECISION_WAITS and
+                           CNT_HAZARD_STALLS together must rise, and every slot
+                           without a decision must be explained by
+                           CNT_DECISION_WAITS, CNT_HAZARD_STALLS,
+                           CNT_PENDING_FULL or CNT_COMMAND_SLOTS
+========================== =====================================================
 
 ``test-top-one-per-slot-reduced`` runs the same two variants on the engine
 RTL, outside make test. The test-top-busy-events and test-top-move-rebase

@@ -57,10 +57,11 @@ $(BUILD)/top/model/verilated.ok: $(REALTIME_MODEL_FLIST) $(REALTIME_MODEL_DEPS)
 # unless CNT_DECISION_WAITS, CNT_PENDING_FULL and CNT_COMMAND_SLOTS explain
 # them.
 REALTIME_TESTS := test-top-one-per-slot rate-top-model test-top-pending-twice \
-                  test-top-read-before-charge test-top-defer-bound
+                  test-top-read-before-charge test-top-defer-bound test-top-model-slow-engine
 .PHONY: $(REALTIME_TESTS) test-top-one-per-slot-class test-top-one-per-slot-spread \
         test-top-one-per-slot-reduced test-top-pending-twice-model \
-        test-top-read-before-charge-model test-top-defer-bound-model
+        test-top-read-before-charge-model test-top-defer-bound-model \
+        rate-top-model-command rate-top-model-nop
 TESTS += $(REALTIME_TESTS)
 
 # Both variants run under make -k, so that each gives its figure
@@ -77,11 +78,24 @@ test-top-one-per-slot-reduced: $(REALTIME_TB)
 	$(call rate_run,reduced,one-slot-class,hornbeam,501,20000,+rate_flows=1024)
 	$(call rate_run,reduced,one-slot-spread,holly,502,20000,+rate_flows=1024)
 
-# The scenario of rate-top-uniform on the engine model. The model never holds
-# its ready low here, because the scheduler needs the tenant list to take a
-# class request in its decision cycle (a checker assertion).
-rate-top-model: $(REALTIME_MODEL_TB)
+# The engine model at the longest answer of the engine specification (256
+# cycles) and with its ready low in 5% of cycles. Every grant must still
+# match the reference model, and the slots lost to late answers and refused
+# requests must show in CNT_DECISION_WAITS or CNT_HAZARD_STALLS.
+test-top-model-slow-engine: $(REALTIME_MODEL_TB)
+	$(call rate_run,model,slow-engine,juniper,503,10000,+rate_flows=1024 +engine_latency=256 +engine_stall=5)
+
+# The scenario of rate-top-uniform on the engine model, with a tenant re-key
+# every 1,000 cycles and with a NOP in its place, same seed. The model never
+# holds its ready low here, because the scheduler needs the tenant list to
+# take a class request in its decision cycle (a checker assertion).
+rate-top-model: rate-top-model-command rate-top-model-nop
+
+rate-top-model-command: $(REALTIME_MODEL_TB)
 	$(call rate_run,model,uniform,umber,251,20000,+rate_rekey +engine_stall=0 $(REALTIME_MODEL_ARGS))
+
+rate-top-model-nop: $(REALTIME_MODEL_TB)
+	$(call rate_run,model,uniform-nop,umber,251,20000,+engine_stall=0 $(REALTIME_MODEL_ARGS))
 
 # ----------------------------------------------------------------------------
 # Review cases of the real-time decision path

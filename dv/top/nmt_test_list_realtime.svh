@@ -27,6 +27,10 @@ function automatic nmt_test_base nmt_test_create_realtime(string name, nmt_tb_en
       one_slot = new(env, name, RATE_ONE_SLOT_SPREAD, "one-slot-spread");
       return one_slot;
     end
+    "rate_slow_engine": begin
+      one_slot = new(env, name, RATE_ONE_SLOT_CLASS, "slow-engine", 1'b1);
+      return one_slot;
+    end
     "pending_twice": begin
       pending_twice = new(env);
       return pending_twice;

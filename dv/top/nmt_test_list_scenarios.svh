@@ -98,6 +98,11 @@ function automatic nmt_test_base nmt_test_create_scenario(string name, nmt_tb_en
       rate = new(env, name, RATE_UNIFORM, "uniform");
       return rate;
     end
+    "rate_uniform_nop": begin
+      rate              = new(env, name, RATE_UNIFORM, "uniform-nop");
+      rate.command_kind = RATE_COMMAND_NOP;
+      return rate;
+    end
     "rate_one_tenant": begin
       rate = new(env, name, RATE_ONE_TENANT, "one-tenant");
       return rate;
