@@ -443,15 +443,19 @@ not been synthesized.
 ----------
 
 nmt_ready_weight keeps the ready weight W_t of every tenant and the weight w
-of every flow, and computes the sigma_t of each tenant charge. A path that
+of every flow, and computes the sigma_t of each tenant charge. It serves the
+tenant virtual time over the weight of ready flows (architecture of the block,
+tenant level of the WF2Q+ tags), which the block specification and the
+reference model do not yet apply. The unit is built and tested alone and is
+not instantiated in the top level. A path that
 moves a flow between ready and not ready presents a signed change of W_t
 (+w when the flow becomes ready, -w when it stops, the difference of the new
 and old weight for a reweight). The unit adds the change to W_t. A charge
 reads W_t and computes sigma_t = floor(2^40 / W_t) in a pipelined radix-4
 divider, one per charge port, with no divide operator, so each charge uses
-the W_t of its own cycle. The widths and rounding follow the block
-specification: w = ceil(2^32 / w^-1) as a raw UQ16.16 value of 33 bits, W_t
-as 43 bits, and sigma_t as raw UQ9.24 of 33 bits. A W_t of zero gives a
+the W_t of its own cycle. The widths and rounding are w = ceil(2^32 / w^-1)
+as a raw UQ16.16 value of 33 bits, W_t as 43 bits, and sigma_t as raw UQ9.24
+of 33 bits, so that sigma_t rounds down and w rounds up. A W_t of zero gives a
 sigma_t of zero. A W_t from 1 to 128, which legal weights cannot form, gives
 the largest sigma_t, so the product sigma_t x W_t never exceeds 2^40.
 
@@ -558,8 +562,8 @@ forwarding, because the read, the add and the write of W_t share one stage.
 Answers leave each charge port in charge order. A weight read in the cycle
 of a write to the same flow returns the old weight.
 
-The block specification applies every readiness change visible in cycle v to
-the tenant charge of every decision issued in v or later. When every path
+For a rule that applies every readiness change visible in cycle v to the
+tenant charge of every decision issued in v or later, when every path
 presents its changes in cycle v + K_W, the charge of decision d must
 therefore be issued in cycle d + K_W + 4 exactly, and its sigma_t is
 answered in d + K_W + 23.
