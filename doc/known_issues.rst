@@ -21,24 +21,16 @@ runs in make test and is reported there without failing the run.
        release jobs run beside it in an event lane of their own
        (nmt_sched_events.sv), dispatched in the same logical order, with jobs
        on one tenant never overlapping, and refills run in nmt_sched_refill.sv.
-       make rate-top measures 0.0268, 0.0270 and 0.0269 grants per slot in
+       make rate-top measures 0.0316, 0.0315 and 0.0315 grants per slot in
        the uniform, one-tenant and weight-dominant variants with a class-0
-       tenant re-keyed by a command every 1,000 cycles (0.0258, 0.0268 and
-       0.0254 before the best-entry carry, 0.0260, 0.0257 and 0.0257 before
-       the class pending set was used). With the engine
-       before its row encode and edit shared one stage it measured 0.0215,
-       0.0216 and 0.0216, and 0.0226 in the uniform variant with a NOP in
-       place of the command (0.0219, 0.0218 and 0.0219 with NOPs before the
-       event lane). make rate-top-paced measures 0.0249 (0.0239 before the
-       best-entry carry, 0.0208 before the
-       class pending set was used),
-       against one grant per slot. make rate-top-model, the uniform variant
-       with the engine model (answers after 16 cycles) in place of the list
-       engines, measures 0.0246 (0.0226 when the class PUSH_DEQ carried a
-       pending tenant only as the one pending tenant of its class), so the
-       rate is set by the scheduler's wait for each answer and not by the
-       engines' issue rate. The decision pipeline of architecture section
-       4.4 is not otherwise built: decisions do not overlap.
+       tenant re-keyed by a command every 1,000 cycles, and make
+       rate-top-paced 0.0287, against one grant per slot. make
+       rate-top-model-command and make rate-top-model-nop, the uniform
+       variant with the engine model (answers after 16 cycles) in place of
+       the list engines, measure 0.0244 and 0.0256, so the rate is set by
+       the scheduler's wait for each answer and not by the engines' issue
+       rate. The decision pipeline of architecture section 4.4 is not
+       otherwise built: decisions do not overlap.
        The sequencer's cycle profile
        (+sched_profile on make rate-top-uniform), measured before the pending
        set was used, gave 88.1 cycles a grant:
@@ -130,16 +122,13 @@ runs in make test and is reported there without failing the run.
    * - test-top-one-per-slot
      - Fails, because decisions do not issue at one per slot yet. On the
        model build (the reduced top with the behavioural engine model) the
-       class variant, 64 backlogged tenants in class 0, issues 246 decisions
-       in 10,031 slots (0.0245 per slot) and the spread variant, the same
-       tenants over classes 0 to 3, also 246 (0.0245 per slot, every one of
-       class 0). Of the 9,785 slots of each window without a decision, the
-       counters explain 5,705 and 5,695 (Normanton-TM Scheduler Design,
+       class variant, 64 backlogged tenants in class 0, issues 244 decisions
+       in 10,031 slots (0.0243 per slot) and the spread variant, the same
+       tenants over classes 0 to 3, also 244 (0.0243 per slot, every one of
+       class 0). Of the 9,787 slots of each window without a decision, the
+       counters explain 5,726 and 5,717 (Normanton-TM Scheduler Design,
        section 14.4). The rest are slots in which the decision before is
        still in hand.
-       test-top-one-per-slot-reduced gave 0.0253 per slot for the class
-       variant on the engine RTL, whose answers come sooner than the model's,
-       before the best-entry carry.
        Every grant matches the model.
    * - Engine model latency and ready
      - The model build runs its engine model with answers 16 cycles after
@@ -321,6 +310,37 @@ runs in make test and is reported there without failing the run.
        virtual time does not hold the requirement's bound for queues that empty
        and refill, and the specification's claim in section 6.14 does not hold
        for them either.
+   * - Tenant virtual time over the ready weight
+     - Not built. The architecture of the block now charges V_t with
+       sigma_t = 1 / W_t over the weight W_t of the tenant's ready flows,
+       raises V_t to the largest finish tag assigned when the tenant goes
+       inactive, and clamps a refill's key over its bound entry too. The
+       block specification, the reference model and the scheduler still use
+       the programmed tenant sigma. nmt_ready_weight (W_t, the flow weights
+       and a pipelined reciprocal) and the 33-bit tenant sigma input of
+       nmt_vtime are built and tested, but the unit is not instantiated, and
+       the top drives the tenant sigma input with the programmed sigma. A
+       model of the new rule in which each charge sees every readiness change
+       visible in its decision's cycle held the bound in the case of
+       test-model-fair-lead and on seeds 1 to 40 of test-model-random. The
+       same model broke the bound with a queue manager slower than N_REF and
+       with paced flows entering and leaving the release list. A flow whose
+       queue empties at its grant stays in W_t until its post-grant event,
+       so V_t lags the fluid while its tenant stays active, and a flow that
+       returns meanwhile leads its share. That model is not part of the
+       project, so the rule needs a further architecture change before it
+       goes into the specification.
+   * - Scheduler Design port plan
+     - Three faults of the Normanton-TM Scheduler Design were found by
+       reasoning while its paths were written, and the paths are not built.
+       Section 8.1 places the branch A tag request (v - 18), the branch B tag
+       request (v + 22) and the flow release tag request (r - 8) on the one
+       event port of nmt_vtime, where requests of different inputs meet in
+       one cycle. Section 4.3 asks for a pacing check at v + 22 whose answer
+       is used at v + 34, but nmt_shaper answers in SH_LATENCY = 25 cycles.
+       The decision path needs the tenant list to accept a request in its
+       decision cycle and answer within L_LIST = 21 cycles, which the present
+       engine does only on a parent with no operation in flight.
    * - Scheduler file size
      - nmt_sched.sv holds about 1,500 lines after its request multiplexer
        (nmt_sched_requests.sv), its sequencer steps (nmt_sched_steps.sv) and
@@ -329,6 +349,13 @@ runs in make test and is reported there without failing the run.
    * - Class-key lag storage
      - nmt_vtime keeps D_V + 1 class virtual times of 64 bits per class in
        flops (about 8,700 flops at D_V = 16).
+   * - Elaboration time
+     - make elab takes about 34 minutes and 11 GB of memory for the reduced
+       build and about as long for the full build, nearly all of it in the
+       Yosys check pass on the flattened design, which spends most of that
+       time on the list engine. The cause in the engine's logic has not been
+       found, and it is far from the ten minutes that lint, elab and test aim
+       at together.
    * - Build time of the large testbenches
      - The engine and top-level testbenches are compiled at -O1, because the
        wide rows give generated functions that take several times longer to
@@ -337,66 +364,28 @@ runs in make test and is reported there without failing the run.
        that took over 20 minutes to compile at -O2 (about 4 minutes at -O0,
        both under load).
    * - Mutant table
-     - The table holds 57 rows. Rows m002, m006, m007, m008, m011, m022,
-       m023, m024, m026, m031, m036, m037, m038, m040, m042 and m050 left it
-       because their lines are gone, and their ids are retired. m042 survived
-       because the register on its line duplicated the divider's held
-       result, and the register was then removed from the design, so its
-       line is gone. m050's line moved into the event lane with other names,
-       and m022 to m031 went when the tag and shaper units were rewritten
-       with several request ports, so m056 to m060 were drawn over the
-       rewritten units. m017 and m060 are waived as equivalent, with their
-       reasons in dv/mutants/waivers.tsv (neither has an eqy proof), and m021
-       is proved equivalent by eqy in every make mutants run. The rows of
-       nmt_ctl and nmt_sched are checked by top-level tests. They share one
-       copy of the design, each behind a run-time number, so that one top
-       testbench build serves them, and that build runs beside the rows with
-       copies of their own. m052 to m055 cover the event lane and the command
-       unit. Rows that moved with the changes to the scheduler, the engine
-       and the tag and shaper units follow their lines (m049 to line 521).
-       m055 (a remove or move that does not take the flow out of its tenant)
-       survived test-top-stress-cmd on the scheduler with the class pending
-       set, for a cause not looked into, and is now checked by
-       test-top-move, which catches it (8 failed checks on a mutated copy).
-       The drawing script leaves out lines that are evaluated only at
-       elaboration, because a fault there changes only a structure's shape.
-       These are generate conditions and the body of every function whose
-       calls all sit in parameter declarations, generate conditions or other
-       such functions. A package function is looked up in every RTL file,
-       and a module's own function in its file. Today the group-size
-       functions of the minimum tree are the only such bodies. m061 to m078
-       were then drawn once, one per file (seed units-without-rows), over
-       the engine modules that had no row, nmt_sched_cmd_flush.sv and the
-       release modules without rows. No operator applies to a line of
-       nmt_release.sv, and nmt_olist_flat.sv and nmt_release_flat.sv are
-       synthesis tops that no testbench builds, so none of the three was
-       drawn over. Eleven of the 18 rows are in control logic. Every one of
-       them was killed on a mutated copy by make mutants' script, run on the
-       18 rows alone with three jobs, and the times below are from that run.
-       m061, m064, m066 to m070 and m072 to m077 were killed by their drawn
-       tests, formal-sim and test-release-random, in 46 to 62 seconds each.
-       m062 (a left-neighbour row read for every operation, which adds only
-       bank waits) and m078 (the write enable of
-       flop descriptor rows, used only by the tenant list) survived
-       formal-sim and are killed in 69 and 75 seconds by
-       test-olist-one-sublist and test-olist-one-sublist-flops, which check
-       results and that no operation on a parent of one sublist waits for a
-       bank. m065 (a stride of the release list time that lands on a kept
-       cycle) survived test-release-random, -wrap, -reset, -group, -tenant
-       and -full-random, whose client follows the time base one cycle at a
-       time, and is killed in 18 seconds by test-release-front-slew, where
-       the cycles jump and the increment in
-       force differs from the one they ran at. m063 (no clear of the
-       tenant's flow links at the end of a flush) survived the runs of
-       test-top-stress-cmd, test-top-move and test-top-cmdq on the
-       engine-model top and is killed in 17 seconds by
-       test-sched-flush-walk, a unit test of the walk against flow table and
-       list models. m071 (the descriptor slot shift for a pushed entry that
-       spills into a new sublist) survived formal-sim, test-olist_smoke-small
-       and test-olist-small-one and is killed by
-       test-olist-narrow-side-push in 553 seconds, nearly all of it the
-       narrow build of the engine testbench. The run times were measured
-       with about 20 jobs running on eight cores.
+     - The table holds 46 rows. The rows whose lines are gone left it and
+       their ids are retired (the list heads dv/mutants/mutants.tsv). The
+       rebuild of the list engine removed the lines of 18 engine rows, and
+       m079 to m085 were drawn once, one per file (seed olist-lanes), over
+       the seven new engine files. m017 and m060 are waived as equivalent,
+       with their reasons in dv/mutants/waivers.tsv (neither has an eqy
+       proof), and m021 is proved equivalent by eqy in every make mutants
+       run. The rows of nmt_ctl and nmt_sched are checked by top-level
+       tests. They share one copy of the design, each behind a run-time
+       number, so that one top testbench build serves them, and that build
+       runs beside the rows with copies of their own. m055 (a remove or
+       move that does not take the flow out of its tenant) survived
+       test-top-stress-cmd for a cause not looked into, and is checked by
+       test-top-move. The drawing script leaves out lines that are evaluated
+       only at elaboration (generate conditions and the bodies of functions
+       called only from parameters or generate conditions), because a fault
+       there changes only a structure's shape. nmt_olist_flat.sv and
+       nmt_release_flat.sv are synthesis tops that no testbench builds, and
+       no operator applies to a line of nmt_release.sv, so none of the
+       three is drawn over. m078 is killed only by
+       test-olist-one-sublist-flops, m063 only by the unit test
+       test-sched-flush-walk, and m065 only by test-release-front-slew.
    * - Gate-level test
      - Not written. The routed netlist of make pnr has not been simulated
        from unknown state in Icarus.

@@ -887,13 +887,10 @@ the sequencer's order does not allow it for either kind of command:
 14.6 Rate
 ---------
 
-make rate-top-model measures 0.0246 grants per slot against one grant per
-slot, with CNT_DECISION_WAITS at 4,957 and CNT_COMMAND_SLOTS at 753 of the
-10,000 slots of its window (0.0226 with the carry of a class's only pending
-tenant). make rate-top measures 0.0268, 0.0270 and 0.0269 grants per slot in
-its uniform, one-tenant and weight-dominant variants (0.0258, 0.0268 and
-0.0254 before the best-entry carry). make test-top-one-per-slot measures
-0.0245 decisions per slot in both its class and spread variants, with 5,705
-and 5,695 of the 9,785 slots without a decision explained by the counters,
-so the test still fails. The release timing and the
+make rate-top-model-command measures 0.0244 grants per slot against one grant
+per slot, and make rate-top-model-nop 0.0256. make rate-top measures 0.0316,
+0.0315 and 0.0315 grants per slot in its uniform, one-tenant and
+weight-dominant variants. make test-top-one-per-slot still fails, because
+decisions do not overlap and the counters do not explain every slot without
+a decision. The release timing and the
 other figures are given in Normanton-TM Known Issues, section 1.

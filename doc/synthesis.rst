@@ -170,92 +170,18 @@ the tag tables stay below the macro threshold and are built from flops.
 
 The reduced flow-list instance (synth-unit-olist) must synthesize to at most
 250,000 standard cells plus RAM macros, with no negative setup slack at the
-slow corner. Its 320 RAM macros are set by the storage: 256 fakeregfile_64x64
-for the four sublist row banks, 32 for the descriptor rows and 32
-fakeregfile_128x64 for the location table.
+slow corner. Its RAM macros are set by the storage: the four sublist row
+banks, the descriptor rows and the location table.
 
-make synth-unit-olist on the engine before the changes of section 4.3 did not
-finish, so it gives no cell count and no slack. It was stopped after 109
-minutes with SYN_CORES=2, 73 of them in the cell mapping step (ABC on the
-flattened design), while other builds shared the machine.
+make synth-unit-olist and make stat-unit-olist have not been run on the
+present engine, the pipeline of stages A to W of the Normanton-TM
+Ordered-List Engine specification, section 7. Neither its cell count nor its
+slack is known. The engine holds six rows in each of its four row-buffer
+entries and seven edited rows in the W stage, and its minimum searches in
+D, L and W are chains of compares in one stage (Normanton-TM Known Issues,
+section 1).
 
-The cells of the engine by module are given in the following table, for the
-engine before the changes of section 4.3. They were taken with the steps of
-make stat-unit-olist, which synthesizes the elaborated design of
-synth-unit-olist again with its hierarchy kept. The counts are
-Yosys generic gates before cell mapping, so they show the shares of the
-modules rather than a cell count of the flow.
-
-======================== ========= ========== ==================================
-Module                   Gates     Flip-flops Content
-======================== ========= ========== ==================================
-nmt_olist_edit, 2 copies 224,500   0          Row edits by encoded positions, for
-                                              the winner's and the pushed
-                                              entry's sublist
-nmt_olist_rows           201,134   24,585     Rows held for a bank wait and for a
-                                              compare-stage wait, bank selects,
-                                              bank write data
-nmt_olist_held           160,595   32,789     16 held descriptor rows, their
-                                              update and three read ports
-nmt_olist_min_tree,      102,029   669        Two 64-key row trees and one
-3 instances                                   32-slot descriptor tree
-nmt_olist_hazard         57,183    0          Dirty marks and pushed-key checks
-nmt_olist                54,754    22,077     Pipeline records and four
-                                              descriptor copies from the summary
-                                              to the plan stage
-nmt_olist_stages         52,039    0          Summary compares over 32 slots,
-                                              row compares over 64 entries
-nmt_olist_order          37,681    18,832     Records of the 16 operations not
-                                              past the plan stage
-nmt_olist_desc_update    31,057    0          Held descriptor update by pointer
-nmt_olist_row_path       24,624    24,576     Rows at the edit and waiting for
-                                              the write
-nmt_olist_writes         16,642    4,099      Pushed-id bits, location writes
-Other modules            32,045    5,587      Acceptance, response, edit stage,
-                                              issue, pool
-RAM macros               320       0
-Total                    994,603   133,214
-======================== ========= ========== ==================================
-
-Rows held in flops, the row edits and the multiplexers around them take about
-45 % of the gates. nmt_olist_rows holds three rows for a read that waits on a
-bank and three for an operation that waits in the compare stage, because one
-stall signal holds every stage, and it selected each row from the four banks
-twice, with the bank decoded from the pointer in the same cycle.
-nmt_olist_held keeps 16 descriptor rows of 2,032 bits with three 16-way read
-ports. The two copies of nmt_olist_edit (the winner's sublist and the pushed
-entry's sublist) each shift three 4,096-bit rows by encoded positions. The
-compare lanes are the summary compares over 32 slots and the row compares over
-64 entries in nmt_olist_stages, and the minimum trees are the two row trees of
-nmt_olist_finish and the descriptor tree of nmt_olist_stages.
-
-4.3 Area changes
-----------------
-
-The changes in the following table keep every result and cycle of the engine.
-
-======================= ======================================================
-Module                  Change
-======================= ======================================================
-nmt_olist_rows          The bank of each read is registered one-hot with the
-                        read, and one AND-OR select per row feeds both the
-                        read-stage hold and the landing stage. The bank write
-                        data is an AND-OR of the three rows under a one-hot
-                        select.
-nmt_olist_min_tree      Two-level trees take a small first group and a large
-                        last one (4 then 16 for 64 keys, 4 then 8 for 32
-                        slots), which needs 216 and 76 pair compares instead
-                        of 252 and 118. The last group is at most twice the
-                        radix.
-======================= ======================================================
-
-The engine tests and make rate-olist give the same results and the same
-rates and stall counts with these changes. make synth-unit-olist and make
-stat-unit-olist have not been run on the changed engine, so neither its cell
-count nor the timing of the 16-member last group of the row trees is
-measured.
-
-4.4 Layout
+4.3 Layout
 ----------
 
 The layout of the reduced build (make pnr) holds the register file and the
@@ -289,10 +215,11 @@ from this document.
 =========================== ================================================
 Item                        Reason
 =========================== ================================================
-pnr-unit-olist              The reduced flow-list instance has far more than
-                            250,000 cells (section 4.2). The flow routes about
+pnr-unit-olist              The reduced flow-list instance has not been
+                            synthesized (section 4.2). The flow routes about
                             30,000 cells an hour and needs 18 GB for 60,000,
-                            so the run does not fit the build machines.
+                            so a run of the full engine does not fit the
+                            build machines.
 pnr-unit-csr                The register file is laid out inside make pnr.
 Gate-level test of the      Not yet written.
 routed netlist

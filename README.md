@@ -26,7 +26,8 @@ grant by grant against the C reference model by the top-level tests, with
 pacing and tenant shaping through the release list. The main path is exact
 but slow: the scheduler applies commands, refill outcomes and decisions in
 logical order, with events and refills in units beside it, and the list
-engine runs the first steps of its forwarding pipeline. The real-time
+engine runs its pipeline of stages A to W without sending any operation
+back, but does not yet overlap operations on one parent. The real-time
 scheduler that replaces the sequencer is specified cycle by cycle in
 `doc/scheduler.rst` and is not built yet, apart from its class pending set
 and the bound-entry deferral test.
@@ -39,10 +40,11 @@ and every missed target.
 | nmt_sched | Built, in the top; logical-order sequencer with an event lane and a refill unit beside it (the real-time paths of the scheduler design are not built) |
 | nmt_sched_pending | Class pending set, in the top; each class decision carries the best pending tenant of its class, and gives its slot to a plain push of an older pending tenant of equal rank |
 | nmt_ctl | Built, in the top; every command has its effect (in the scheduler's command job, and for a flow moved in service or waiting at its post-grant event or release in the event lane) |
-| nmt_olist, nmt_pool | Built, in the top as flow and tenant lists and in the release list, own testbench against a C sorted-list model and SymbiYosys proofs at small sizes; held descriptors and dirty sublists with one compare lane, PUSH_DEQ in one pass (also when the pushed entry fills the sublist before the winner's), row encode and edit in one stage, bound entry, EXTRACT option by a second issue |
+| nmt_olist, nmt_pool | Built, in the top as flow and tenant lists and in the release list, own testbench against a C sorted-list model and SymbiYosys proofs at small sizes; stages A to W with up to six compare lanes, row edits by masks, PUSH_DEQ, the bound entry and the EXTRACT option in one pass, borrows by a repair operation, nothing sent back; operations on one parent do not overlap yet |
 | nmt_release | Built, in the top, own testbench |
 | nmt_csr, nmt_root, nmt_flowtab | Built, in the top, unit tests |
 | nmt_vtime, nmt_shaper | Built with several request ports, one used in the top, unit tests |
+| nmt_ready_weight | Built with unit tests, not in the top: tenant ready weight and a pipelined reciprocal for sigma_t, ahead of the rule that uses it |
 | nmt_ram_1r1w, nmt_fifo, nmt_sync | Built, unit tests |
 
 ## Features
@@ -74,21 +76,24 @@ slot for the block.
 
 | Figure | Target | Result |
 |---|---|---|
-| Block grants per slot, 4,096 flows over 64 tenants, a class-0 tenant re-keyed every 1,000 cycles | `make rate-top` | 0.0268 uniform, 0.0270 one tenant, 0.0269 dominant, target 1.0 missed |
-| Block grants per slot, a quarter of the flows paced | `make rate-top-paced` | 0.0249, target 1.0 missed |
-| Block grants per slot, 4,096 flows over 64 tenants, list engines replaced by the engine model | `make rate-top-model` | 0.0246, target 1.0 missed |
-| Decisions per slot, 64 backlogged tenants in class 0, or over classes 0 to 3, engine model | `make test-top-one-per-slot` | 0.0245 in both variants, 9,785 of 10,031 slots without a decision, 5,705 and 5,695 of them explained by the counters, target 1.0 missed |
+| Block grants per slot, 4,096 flows over 64 tenants, a class-0 tenant re-keyed every 1,000 cycles | `make rate-top` | 0.0316 uniform, 0.0315 one tenant, 0.0315 dominant, target 1.0 missed |
+| Block grants per slot, a quarter of the flows paced | `make rate-top-paced` | 0.0287, target 1.0 missed |
+| Block grants per slot, 4,096 flows over 64 tenants, list engines replaced by the engine model, one command per 1,000 cycles | `make rate-top-model-command` | 0.0244, target 1.0 missed |
+| The same with NOPs in place of the commands | `make rate-top-model-nop` | 0.0256, target 1.0 missed |
+| Decisions per slot, 64 backlogged tenants in class 0, or over classes 0 to 3, engine model | `make test-top-one-per-slot` | 0.0243 in both variants, 9,787 of 10,031 slots without a decision, 5,726 and 5,717 of them explained by the counters, target 1.0 missed |
 | Block grants in a window of coalesced events, 64 flows | `make rate-evt-coalesced` | 122 grants, evt_ready never low |
-| List-engine operations per cycle, one parent, mixed weights | `make rate-olist` | 0.056 (0.085 with the testbench's hold-back of ids in flight switched off), target 0.5 missed |
-| List-engine operations per cycle, one parent, clamp-heavy | `make rate-olist` | 0.091, target 0.5 missed |
-| List-engine operations per cycle, 64 parents | `make rate-olist` | 0.791, target 1.0 missed |
+| List-engine operations per cycle, one parent, mixed weights | `make rate-olist` | 0.111, target 0.5 missed |
+| List-engine operations per cycle, one parent, clamp-heavy | `make rate-olist` | 0.111, target 0.5 missed |
+| List-engine operations per cycle, 64 parents | `make rate-olist` | 0.844, target 1.0 missed |
+| List-engine operations per cycle, one parent, both decision options | `make rate-olist` | 0.079, target 0.5 missed; perf_replay zero in every stream |
 | List-engine and pool proofs at small sizes | `make formal` | Pool conservation unbounded passes; the bounded list proofs (32 and 35 steps) were undecided after about 3,000 seconds under load, on the engine before its one-pass tail move, and count as failed (outside CI) |
 | Line and branch coverage of the RTL, reduced build | `make coverage` | 94.9% of lines, 88.5% of branches, target 90% missed (outside CI) |
-| Reduced flow-list engine after synthesis | `make synth-unit-olist` | Did not finish on the present engine (stopped after about 170 minutes, most of them in cell mapping); 525,297 cells before the held descriptors, target 250,000 cells missed |
+| Reduced flow-list engine after synthesis | `make synth-unit-olist` | Not run on the present engine, target 250,000 cells not measured |
 | Release list without its engine (64 tenants), slow corner after synthesis | `make synth-unit-release` | 174,346 cells, 12,486 flops, +188.6 ps |
 | Register file, slow corner after synthesis | `make synth-unit-csr` | 33,813 cells, +714.0 ps |
 | Tag unit (64 tenants, two ports), slow corner after synthesis | `make synth-unit-vtime` | 205,847 cells, 22,868 flops, +664.2 ps (the unit now has three ports and has not been synthesized since) |
 | Shaper unit (64 tenants, two ports), slow corner after synthesis | `make synth-unit-shaper` | 120,545 cells, 25,904 flops, 32 RAM macros, +778.1 ps |
+| Ready weight unit (4,096 flows, 64 tenants), slow corner after synthesis | `make synth-unit-weight` | 75,173 cells, 6,131 flops, 64 RAM macros, +571.1 ps |
 | Planted faults | `make mutants` | 57 rows; the target fails unless every row is killed by its test, proved equivalent by eqy (m021) or waived (m017, m060) |
 
 `make synth` and `make pnr` were last run on a build whose top held only the
