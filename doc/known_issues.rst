@@ -392,30 +392,19 @@ runs in make test and is reported there without failing the run.
    * - Layout of the main path
      - make pnr has not been run on a build that holds the main path.
    * - Formal proofs outside CI
-     - make formal proves the list engine's results, loss, order and
-       progress at depths 32 and 35 (bounded) and the pool's conservation
-       (unbounded), and runs outside CI. On the engine with the forwarded
-       target row, the one-hot bank select of the rows and the new
-       minimum-tree group sizes (before the one-pass tail move of section 7.1
-       of the engine specification), formal-pool passes in 377 seconds and
-       both bounded proofs are undecided, so they count as failed.
-       formal-olist-dec reached its 1,800-second limit with no
-       counterexample through step 31 of 35. Run again with FORMAL_TIMEOUT
-       set to 5,400 seconds, beside formal-olist, it had found no
-       counterexample through step 32 of 35 after 1,953 seconds, and
-       formal-olist none through step 29 of 32 after 1,954 seconds, and both
-       were stopped after about 3,000 seconds. Each step took longer than
-       the one before (433 seconds for step 32), and the machine's load
-       average stood near 22 on eight cores. make formal has not been run
-       on the engine with the one-pass tail move. The bounded proofs last
-       passed on the engine with PUSH_DEQ in one pass, and formal-olist also
-       on the engine with the eight-way minimum trees. Their SVA run on a
-       random stream (formal-sim) is in make test. The bounded depths check
+     - make formal proves the pool's conservation (unbounded) and the list
+       engine's results, loss, order and progress at depths 35 (decision
+       port) and 32 (both ports), and runs outside CI. On the rebuilt list
+       engine formal-pool passes, and both bounded proofs reached their
+       1,800-second limit with no counterexample, formal-olist-dec through
+       step 29 of 35 and formal-olist through step 29 of 32, so both are
+       undecided and count as failed. Their SVA run on a random stream
+       (formal-sim) is in make test and passes. The bounded depths check
        most same-parent request pairs only up to the first response, and
        reach no full parent, split or merge (Normanton-TM Test Plan, section
-       11.3). formal-sim-push-early shows that the engine loses an id pushed
-       again before its removal's response, which the engine specification
-       forbids callers to do.
+       11.3). formal-sim-push-early, a stream that pushes an id again before
+       its removal's response (which the engine specification forbids
+       callers to do), has not been run on the rebuilt engine.
    * - Coverage
      - Missed, and outside CI. make coverage measures 94.9% of lines and
        88.5% of branches against 90%. Of the 174 branches missed, 137 are

@@ -86,7 +86,7 @@ slot for the block.
 | List-engine operations per cycle, one parent, clamp-heavy | `make rate-olist` | 0.111, target 0.5 missed |
 | List-engine operations per cycle, 64 parents | `make rate-olist` | 0.844, target 1.0 missed |
 | List-engine operations per cycle, one parent, both decision options | `make rate-olist` | 0.079, target 0.5 missed; perf_replay zero in every stream |
-| List-engine and pool proofs at small sizes | `make formal` | Pool conservation unbounded passes; the bounded list proofs (32 and 35 steps) were undecided after about 3,000 seconds under load, on the engine before its one-pass tail move, and count as failed (outside CI) |
+| List-engine and pool proofs at small sizes | `make formal` | Pool conservation unbounded passes; the bounded list proofs (35 and 32 steps) reached their 1,800-second limit at step 29 with no counterexample, undecided, so failed (outside CI) |
 | Line and branch coverage of the RTL, reduced build | `make coverage` | 94.9% of lines, 88.5% of branches, target 90% missed (outside CI) |
 | Reduced flow-list engine after synthesis | `make synth-unit-olist` | Not run on the present engine, target 250,000 cells not measured |
 | Release list without its engine (64 tenants), slow corner after synthesis | `make synth-unit-release` | 174,346 cells, 12,486 flops, +188.6 ps |
