@@ -402,9 +402,7 @@ runs in make test and is reported there without failing the run.
        (formal-sim) is in make test and passes. The bounded depths check
        most same-parent request pairs only up to the first response, and
        reach no full parent, split or merge (Normanton-TM Test Plan, section
-       11.3). formal-sim-push-early, a stream that pushes an id again before
-       its removal's response (which the engine specification forbids
-       callers to do), has not been run on the rebuilt engine.
+       11.3).
    * - Coverage
      - Missed, and outside CI. make coverage measures 94.9% of lines and
        88.5% of branches against 90%. Of the 174 branches missed, 137 are

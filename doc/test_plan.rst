@@ -62,8 +62,8 @@ Group                       Status
 ``formal-*``                formal-pool passes outside make test, and
                             formal-olist-dec and formal-olist reach their time
                             limit and fail (section 11.3). formal-sim runs in
-                            make test, and formal-sim-push-early fails outside
-                            the engine's caller rule
+                            make test, and formal-sim-push-early, outside the
+                            engine's caller rule, passes outside make test
 rate-olist                  Runs outside make test and prints its four figures
                             with their stall counts
 rate-top                    Runs in make test at the reduced size with its
@@ -1097,13 +1097,11 @@ of the first. No cover run measures which pairs are reached. The depths do
 not reach a full parent (status FULL needs nine pushes on one parent) or a
 response after a split or a merge. The random runs reach them.
 
-formal-sim-push-early fails (seed 2) because an EXTRACT returns ABSENT for
-an id that was pushed on one parent while an older DEQ_HEAD that removed
-the same id from another parent was still in flight. The Normanton-TM
-Ordered-List Engine specification, section 4.1, requires callers to push an
-id again only after the response of its removal, no caller in the design
-does otherwise, and formal-sim, which follows that rule, passes. The run is
-kept outside make test to show what the rule guards against.
+formal-sim-push-early pushes an id again once its removal is accepted,
+before the removal's response, which the Normanton-TM Ordered-List Engine
+specification, section 4.1, does not allow callers to do. It passes on the
+present engine, whose operations on one parent do not overlap, and no
+caller in the design relies on it. The run is kept outside make test.
 
 Not covered by these proofs: head reports, the 256-cycle response limit,
 the maintenance share, reset in mid-traffic, and the release-list
