@@ -1067,33 +1067,29 @@ formal-sim-push-early Verilator, 3 seeds 40,000     As formal-sim, with an id  1
 ===================== ================== ========== ========================== ==========
 
 The CPU times above are those of the last runs in which the three proofs
-passed. The last runs on the present engine gave the results in the
-following table, with the machine's load average between 15 and 24 on
-eight cores.
+passed, on an earlier engine. The runs on the present engine gave the results
+in the following table, with the machine shared with other builds.
 
 ================ ====== ============================================ =========
 Target           Result Reached                                      Wall time
 ================ ====== ============================================ =========
-formal-pool      Pass   Unbounded                                    433 s
+formal-pool      Pass   Unbounded                                    823 s
 formal-olist-dec Fail   Time limit, no counterexample through step   1,800 s
-                        31 of 35
-formal-olist     Fail   Time limit, no counterexample through step   1,801 s
+                        29 of 35
+formal-olist     Fail   Time limit, no counterexample through step   1,800 s
                         29 of 32
 ================ ====== ============================================ =========
 
 Each bounded step beyond the response of the first request costs more than
-the one before (about 2 minutes at step 31 of formal-olist in the runs that
-passed, and 2 to 7 minutes a step from step 26 in the runs above), so
+the one before (2 to 3 minutes a step from step 28 in the runs above), so
 deeper runs are left out of make formal.
 
 In the list proofs ``init_done`` rises in step 11, the first request is
-accepted in step 12, and an idle engine answers it 14 cycles later. Depth 32
-therefore covers a push and a second request on the same parent two cycles
-later, with both responses when the second one waits no more than 3 cycles
-on the first, and depth 35 allows a wait of 6 cycles. A request that waits
-on a dirty sublist of the request before it usually waits longer, so most
-same-parent pairs are checked only up to their acceptance and the response
-of the first. No cover run measures which pairs are reached. The depths do
+accepted in step 12, and an idle engine answers it 8 cycles later. A request
+on the same parent starts only after the one before it has left W, so the
+depths leave room for about two requests on one parent with their
+responses, and most same-parent sequences are checked only up to the
+acceptance of the second request and the response of the first. No cover run measures which pairs are reached. The depths do
 not reach a full parent (status FULL needs nine pushes on one parent) or a
 response after a split or a merge. The random runs reach them.
 
