@@ -1087,9 +1087,9 @@ deeper runs are left out of make formal.
 In the list proofs ``init_done`` rises in step 11, the first request is
 accepted in step 12, and an idle engine answers it 8 cycles later. A request
 on the same parent starts only after the one before it has left W, so the
-depths leave room for about two requests on one parent with their
-responses, and most same-parent sequences are checked only up to the
-acceptance of the second request and the response of the first. No cover run measures which pairs are reached. The depths do
+depths reach the responses of at most two requests on one parent, and a
+longer sequence on one parent is checked only up to those two responses.
+No cover run measures which pairs are reached. The depths do
 not reach a full parent (status FULL needs nine pushes on one parent) or a
 response after a split or a merge. The random runs reach them.
 
