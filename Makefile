@@ -64,10 +64,13 @@ $(BUILD)/lint/unit_%.ok: FORCE
 # ----------------------------------------------------------------------------
 elab: tools $(foreach b,$(RTL_BUILDS),$(BUILD)/elab/top_$(b).ok)
 
-$(BUILD)/elab/top_%.ok: FORCE syn/elab.tcl
+$(BUILD)/elab/top_%.ok: FORCE syn/elab.tcl syn/elab_split.v
 	@mkdir -p $(@D)
 	NMT_FLIST=rtl/nmt_$*.f $(YOSYS) -q -l $(BUILD)/elab/yosys_$*.log -c syn/elab.tcl
 	@touch $@
+
+# Each build takes up to 11 GB, so the two run one after the other.
+$(BUILD)/elab/top_full.ok: | $(BUILD)/elab/top_reduced.ok
 
 # ----------------------------------------------------------------------------
 # Tests

@@ -350,12 +350,14 @@ runs in make test and is reported there without failing the run.
      - nmt_vtime keeps D_V + 1 class virtual times of 64 bits per class in
        flops (about 8,700 flops at D_V = 16).
    * - Elaboration time
-     - make elab takes about 34 minutes and 11 GB of memory for the reduced
-       build and about as long for the full build, nearly all of it in the
-       Yosys check pass on the flattened design, which spends most of that
-       time on the list engine. The cause in the engine's logic has not been
-       found, and it is far from the ten minutes that lint, elab and test aim
-       at together.
+     - make elab takes about 7 minutes and 10 GB of memory for the reduced
+       build and 10 minutes and 11 GB for the full build, measured with the
+       machine's eight cores busy with other builds. The loop search of the
+       Yosys check pass costs the square of a cell's port width, so the
+       row-wide cells of the list engines are cut into 64-bit slices first
+       (syn/elab_split.v), and the two builds run one after the other to
+       stay within memory. Together with lint and test this is still well
+       over the ten minutes aimed at.
    * - Build time of the large testbenches
      - The engine and top-level testbenches are compiled at -O1, because the
        wide rows give generated functions that take several times longer to

@@ -9,8 +9,13 @@ yosys proc
 flatten
 opt_clean
 
-# undriven, multiply driven and combinational loops
-check -assert
-
 # unintended latches
 select -assert-none {t:$dlatch t:$adlatch t:$dlatchsr t:$sr}
+
+# The loop search of check costs the square of a cell's port width, so the
+# row-wide cells of the list engines are cut into slices first.
+techmap -map syn/elab_split.v
+opt_clean
+
+# undriven, multiply driven and combinational loops
+check -assert
