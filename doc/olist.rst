@@ -561,19 +561,31 @@ No free sublist for a split or a new sublist    P             perf_bank_stall
 
 The RTL implements the ports and the behaviour of sections 3 and 4 with the
 stages A to W of section 6.1, each with its own valid and hold. Operations
-on different parents overlap in every stage, but operations on one parent
-do not. A parent is busy from the start of an operation in A until the end of its
-last W cycle. A request that cannot start is accepted into one parking
-register, so that requests on other parents behind it are accepted, and it
-starts as soon as its parent is free. A later request on the parked
-request's parent, or any request while the register is taken and the
-request cannot start, waits at the port. Each cycle in which a parked or
-offered request waits raises ``perf_hazard_stall``. Every row that an
-operation compares is therefore read from the RAM after the last write of
-its sublist, and its descriptor is read from the descriptor RAM in A, lands
-in a held entry at the end of H and is written back one cycle after W. An
-operation that starts in the cycle of that write-back takes the written row
-in place of the RAM read.
+on different parents overlap in every stage. Operations on one parent
+overlap from A to H, but only one of them is in the stages D to W at a
+time.
+
+The descriptor of a parent with operations in flight stays in a held entry
+(section 6.2). A request on a parent that is not held takes a free entry and
+reads the descriptor RAM in A, and the row lands in the entry at the end of
+H. A request on a held parent joins its entry and reads nothing. Each
+operation updates the entry in place at the end of W. The entry is written
+back to the descriptor RAM and freed in the cycle after its last operation
+leaves W, unless a request on the same parent joins it in that cycle.
+
+A request marks its parent busy from A until it leaves X. A request on a
+busy parent is accepted into one parking register, so that requests on
+other parents behind it are accepted, and it starts when the mark clears. A
+later request on the parked request's parent, or any request while the
+register is taken and the request cannot start, waits at the port. An
+operation leaves H for D only when no older operation of its parent is in
+D to W and no repair that the last one called for is waiting. It therefore
+reads a held entry holding every change made before it, and every row that
+it reads from the RAM in P has been written. The location read of A is
+completed in A and H with the location writes made since, so an EXTRACT
+finds an id that the operation ahead of it has just pushed or moved. Each
+cycle in which a request waits at the port, in the parking register or in H
+raises ``perf_hazard_stall``.
 Nothing is sent back to an earlier stage and nothing makes a second pass,
 so ``perf_replay`` is never raised. An idle engine accepts a request in the
 cycle it is offered and answers 8 cycles later.
@@ -583,9 +595,10 @@ The work of each stage is given in the following table.
 ===== ===================================================================
 Stage Work
 ===== ===================================================================
-A     Port choice, busy parent, free held entry, descriptor and location
-      reads
-H     Descriptor lands in the held entry
+A     Port choice, busy parent, held entry of the parent or a free one,
+      descriptor read for a parent not held, location read
+H     Descriptor lands in a new held entry, location writes taken, wait
+      for the operation ahead on the parent
 D     Summary compares on every slot, the two smallest minimum keys
 E     Priority encodes of the push, eligible, located and repair vectors
 P     Lanes in chain order, reservation of a new sublist, row reads of one
@@ -596,7 +609,7 @@ L     Row compares per lane, smallest key of each lane without the
 X     Extract, decision key, pick across lanes in chain order, bound
       entry, spill, row edits by masks
 W     Row, location and pool writes of one row per bank in each cycle,
-      descriptor update by slot, response and head report
+      held entry update by slot, response and head report
 ===== ===================================================================
 
 An operation compares up to six sublists, in chain order: the sublist of
@@ -612,14 +625,14 @@ behind, all under masks made from the row compares.
 
 A push into a full sublist moves its tail into the next sublist when that
 one has room after the operation's own removals, and otherwise into a new
-sublist after it. A removal never borrows in its own pass. When the
-descriptor written back holds two adjacent partly full sublists, a repair
-operation on the parent is placed in A ahead of every request (the fix-up
-of section 6.3). It moves one entry from the first such pair's emptier
-sublist into the fuller one, frees a sublist left empty, and is followed by
-another repair while a pair remains. The parent stays busy through its
-repairs, so a request on it sees the invariant of section 1 again. A
-repair sends no response and no head report.
+sublist after it. A removal never borrows in its own pass. When the held
+entry after an operation holds two adjacent partly full sublists, a repair
+operation on the parent enters D ahead of the request waiting in H (the
+fix-up of section 6.3). It moves one entry from the first such pair's
+emptier sublist into the fuller one, frees a sublist left empty, and is
+followed by another repair while a pair remains. The next request on the
+parent enters D after the last repair, so it sees the invariant of section
+1 again. A repair sends no response and no head report.
 
 P holds while two rows of the operation share a bank (one more cycle per
 extra row), and W holds while more than one row of the operation goes to
@@ -638,28 +651,34 @@ their state in the RTL.
 Mechanism                          Present RTL
 ================================== ==========================================
 Stage-by-stage valid and hold      Built. Waits happen only at the port, in
-(6.1, 6.8)                         P and in W, and every one is counted.
-Same-parent operations one slot    Not built. Operations on one parent do
-apart (6.1)                        not overlap.
+(6.1, 6.8)                         H, in P and in W, and every one is
+                                   counted.
+Same-parent operations one slot    Not built. An operation on a parent
+apart (6.1)                        enters D in the cycle after the one ahead
+                                   of it leaves W, eight cycles after that
+                                   one entered D.
 Row encode and edit in one stage   Built.
 by masks (6.1)
-Held descriptors (6.2)             Partly built. Each operation in flight
-                                   has its own held entry (``HELD``, 16 by
-                                   default), which is updated by slot at
-                                   the end of W and written back.
-Dirty sublists, distance table,    Not built, and not needed while
-write buffer (6.3)                 operations on one parent do not overlap.
+Held descriptors (6.2)             Partly built. The operations of one
+                                   parent share its held entry (``HELD``, 16
+                                   by default), which each one updates by
+                                   slot at the end of W. There are no dirty
+                                   marks or kept minimums.
+Dirty sublists, distance table,    Not built, and not needed while only one
+write buffer (6.3)                 operation of a parent is in D to W.
 Compare lanes and the pick in      Built, with six lanes. ``LANES`` is a
 chain order (6.3)                  fixed value of six, not a parameter.
 Fix-up operations (6.3)            Built as the repairs of 7.1, for every
                                    borrow.
-Moved ids for EXTRACT (6.4)        Not needed. The location table is
-                                   written before a parent's next request
-                                   reads it.
+Moved ids for EXTRACT (6.4)        Not needed. An EXTRACT takes the
+                                   location writes of the operations ahead
+                                   of it from the write port while it
+                                   waits in A and H.
 PUSH_DEQ and the EXTRACT option in Built.
 one pass (4.2, 6.4)
-Freed-sublist hold (6.5)           Not needed. A sublist is freed in W after
-                                   its last use.
+Freed-sublist hold (6.5)           Not needed. A sublist is freed in W
+                                   before the next operation of its parent
+                                   enters D.
 Kept minimums (6.6)                Not built. D finds the two smallest
                                    minimum keys of the held descriptor, and
                                    L the smallest key of each lane.
@@ -682,16 +701,16 @@ stream.
 =================== ====== ===== ================= =============== ===========
 Stream              Target Rate  perf_hazard_stall perf_bank_stall perf_replay
 =================== ====== ===== ================= =============== ===========
-One parent, mixed   0.5    0.111 64,291            61              0
-One parent, clamp   0.5    0.111 63,991            0               0
-64 parents          1.0    0.844 3,810             0               0
-One parent, options 0.5    0.079 88,571            4,730           0
+One parent, mixed   0.5    0.124 56,353            61              0
+One parent, clamp   0.5    0.125 55,992            0               0
+64 parents          1.0    0.877 3,043             0               0
+One parent, options 0.5    0.088 82,401            4,730           0
 =================== ====== ===== ================= =============== ===========
 
-On one parent the rate is set by the nine cycles from A to the end of W
-and by the repairs, since an operation on the parent starts only when the
-one before it has been written back. The hazard waits are the cycles in
-which a request waits for its busy parent. The bank waits come from
-operations whose rows share a bank, in P for the reads and in W for the
-writes. Over 64 parents a second request that meets a busy parent while
-the parking register is taken holds the port for the requests behind it.
+On one parent the rate is set by the eight cycles from the D stage of one
+operation to the D stage of the next (seven stages and the cycle in which
+the held entry is updated), and by the repairs. The hazard waits are the
+cycles in which a request waits for its busy parent or in H. The bank waits
+come from operations whose rows share a bank, in P for the reads and in W
+for the writes. Over 64 parents a second request that meets a busy parent
+while the parking register is taken holds the port.

@@ -89,14 +89,15 @@ module nmt_olist
   // --------------------------------------------------------------------------
   // Stage A: port choice
   // --------------------------------------------------------------------------
+  localparam int unsigned FLIGHT_W = $clog2(2 * STAGES + 2);
+
   logic                       h_ready;
   logic        [    HELD-1:0] held_used_q;
+  logic        [PARENT_W-1:0] held_parent_q [HELD];
+  logic        [FLIGHT_W-1:0] held_count_q  [HELD];
   logic                       held_any_free;
   held_index_t                held_free;
   logic        [ PARENTS-1:0] busy_q;
-  logic                       repair_valid;
-  logic        [PARENT_W-1:0] repair_parent;
-  logic                       repair_take;
   logic                       pick_mnt;
   logic                       port_enable;
   logic                       take_dec;
@@ -105,10 +106,14 @@ module nmt_olist
   olist_op_e                  pick_op;
   logic        [PARENT_W-1:0] pick_parent;
   logic                       pick_busy;
+  logic                       pick_join;
+  held_index_t                pick_held;
   request_t                   port_req;
   logic                       side_valid_q;
   request_t                   side_req_q;
   logic                       side_busy;
+  logic                       side_join;
+  held_index_t                side_held;
   logic                       side_issue;
   logic                       direct_ok;
   logic                       park_ok;
@@ -116,7 +121,12 @@ module nmt_olist
   logic                       park;
   request_t                   a_req;
   logic                       a_valid;
+  logic                       a_join;
   logic                       loc_known;
+  logic                       loc_snoop;
+  logic                       x_valid;
+  logic                       x_ready;
+  request_t                   x_req;
 
   always_comb begin
     held_any_free = 1'b0;
@@ -145,15 +155,31 @@ module nmt_olist
     end
   end
 
-  // A repair takes the slot ahead of every request, and the parked request
-  // goes next. A request that cannot start is parked in one register, so
-  // that requests on other parents behind it are accepted. A later request
-  // on the parked request's parent waits at the port, which keeps the
-  // order of requests on every parent.
-  assign repair_take = init_done_q && repair_valid && h_ready && held_any_free;
-  assign side_issue  = init_done_q && side_valid_q && !side_busy && h_ready && held_any_free &&
-      !repair_valid;
-  assign direct_ok   = h_ready && held_any_free && !repair_valid && !side_issue && !pick_busy &&
+  // Held entry of the parent, if any
+  always_comb begin
+    pick_join = 1'b0;
+    pick_held = '0;
+    side_join = 1'b0;
+    side_held = '0;
+    for (int unsigned index = 0; index < HELD; index++) begin
+      if (held_used_q[index] && held_parent_q[index] == pick_parent) begin
+        pick_join = 1'b1;
+        pick_held = HELD_W'(index);
+      end
+      if (held_used_q[index] && held_parent_q[index] == side_req_q.parent) begin
+        side_join = 1'b1;
+        side_held = HELD_W'(index);
+      end
+    end
+  end
+
+  // The parked request goes first. A request that cannot start is parked in
+  // one register, so that requests on other parents behind it are accepted.
+  // A later request on the parked request's parent waits at the port, which
+  // keeps the order of requests on every parent.
+  assign side_issue = init_done_q && side_valid_q && !side_busy && h_ready &&
+      (held_any_free || side_join);
+  assign direct_ok = h_ready && (held_any_free || pick_join) && !side_issue && !pick_busy &&
       !(side_valid_q && side_req_q.parent == pick_parent);
   assign park_ok = !side_valid_q;
   assign port_enable = init_done_q && rst_n && (direct_ok || park_ok);
@@ -174,7 +200,8 @@ module nmt_olist
   assign accept  = take_dec || take_mnt;
   assign direct  = accept && direct_ok;
   assign park    = accept && !direct_ok;
-  assign a_valid = direct || repair_take || side_issue;
+  assign a_valid = direct || side_issue;
+  assign a_join  = side_issue ? side_join : pick_join;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -204,7 +231,6 @@ module nmt_olist
     port_req.op          = pick_op;
     port_req.parent      = pick_parent;
     port_req.tag         = pick_mnt ? bus.mnt_tag : bus.dec_tag;
-    port_req.held        = held_free;
     port_req.entry       = pick_mnt ? bus.mnt_entry : bus.dec_entry;
     port_req.key         = pick_mnt ? bus.mnt_key : bus.dec_key;
     options              = decision && (pick_op == OL_DEQ || pick_op == OL_PUSH_DEQ);
@@ -221,19 +247,18 @@ module nmt_olist
       OL_DEQ_HEAD: port_req.kind = KIND_DEQ_HEAD;
       default:     port_req.kind = KIND_BAD;
     endcase
-    if (repair_take) begin
-      a_req        = '0;
-      a_req.kind   = KIND_REPAIR;
-      a_req.parent = repair_parent;
-    end else if (side_issue) begin
-      a_req = side_req_q;
-    end else begin
-      a_req = port_req;
-    end
-    a_req.held      = held_free;
-    a_req.loc_known = loc_known;
   end
 
+  always_comb begin
+    a_req = side_issue ? side_req_q : port_req;
+    if (side_issue) begin
+      a_req.held = side_join ? side_held : held_free;
+    end else begin
+      a_req.held = pick_join ? pick_held : held_free;
+    end
+    a_req.fresh     = !a_join;
+    a_req.loc_known = loc_known || loc_snoop;
+  end
   // --------------------------------------------------------------------------
   // Location table and pushed-id bits
   // --------------------------------------------------------------------------
@@ -246,7 +271,8 @@ module nmt_olist
   entry_id_t                  loc_id;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign loc_id = a_req.ext_id;
+  assign loc_id    = side_issue ? side_req_q.ext_id : port_req.ext_id;
+  assign loc_snoop = LOC_EN && loc_wr_en && loc_wr_addr == LOC_ADDR_W'(loc_id);
 
   if (LOC_EN) begin : g_loc
     // Bits are kept in words so that the reset is a short loop.
@@ -306,7 +332,10 @@ module nmt_olist
   desc_t                         desc_rd_data;
   logic                          wb_valid;
   logic        [   PARENT_W-1:0] wb_parent;
+  held_index_t                   wb_held;
   desc_t                         wb_desc;
+  logic                          wb_repair;
+  logic                          release_held;
   logic                          last_valid;
   logic        [   PARENT_W-1:0] last_parent;
   held_index_t                   last_held;
@@ -319,7 +348,7 @@ module nmt_olist
       desc_wr_addr = walk_parent_q;
       desc_wr_data = '0;
     end else begin
-      desc_wr_en   = wb_valid;
+      desc_wr_en   = release_held;
       desc_wr_addr = DESC_ADDR_W'(wb_parent);
       desc_wr_data = wb_desc;
     end
@@ -331,7 +360,7 @@ module nmt_olist
       .FLOPS(DESC_FLOPS)
   ) u_desc (
       .clk    (clk),
-      .rd_en  (a_valid && rst_n),
+      .rd_en  (a_valid && !a_join && rst_n),
       .rd_addr(DESC_ADDR_W'(a_req.parent)),
       .rd_data(desc_rd_data),
       .wr_en  (desc_wr_en && rst_n),
@@ -342,18 +371,38 @@ module nmt_olist
   // --------------------------------------------------------------------------
   // Stage H: descriptor lands in its held entry
   // --------------------------------------------------------------------------
-  logic        h_valid_q;
-  logic        h_fresh_q;
-  request_t    h_req_q;
-  ptr_t        h_loc_q;
-  ptr_t        h_loc;
-  logic        d_ready;
-  desc_t       held_rows_q  [HELD];
-  logic        wb_held_free;
-  held_index_t wb_held;
+  logic                       h_valid_q;
+  logic                       h_fresh_q;
+  request_t                   h_req_q;
+  ptr_t                       h_loc_q;
+  ptr_t                       h_loc;
+  logic                       h_snoop_q;
+  ptr_t                       h_snoop_ptr_q;
+  logic                       h_hit;
+  logic                       h_go;
+  logic                       h_leave;
+  logic                       d_ready;
+  logic                       d_take;
+  request_t                   d_req;
+  desc_t                      held_rows_q   [HELD];
+  logic        [FLIGHT_W-1:0] held_active_q [HELD];
+  logic                       repair_valid;
+  logic                       repair_take;
+  request_t                   repair_req;
+  logic        [PARENT_W-1:0] repair_parent;
+  held_index_t                repair_held;
 
-  assign h_ready = !h_valid_q || d_ready;
-  assign h_loc   = h_fresh_q ? loc_rd_data : h_loc_q;
+  // The location read of A misses a write in its own cycle and the writes
+  // while the request waits in H, so those are taken from the write port.
+  assign h_hit = LOC_EN && h_valid_q && loc_wr_en && loc_wr_addr == LOC_ADDR_W'(h_req_q.ext_id);
+  assign h_loc = !h_fresh_q ? h_loc_q : h_snoop_q ? h_snoop_ptr_q : loc_rd_data;
+
+  // An operation enters D once every older operation on its parent has left
+  // W and any repair that the last one called for has gone ahead of it.
+  assign h_go    = held_active_q[h_req_q.held] == '0 &&
+      !(wb_valid && wb_repair && wb_held == h_req_q.held) && !repair_valid;
+  assign h_leave = h_valid_q && h_go && d_ready;
+  assign h_ready = !h_valid_q || h_leave;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -367,39 +416,75 @@ module nmt_olist
     end
   end
 
-  // A request may be accepted in the cycle in which its parent's
-  // descriptor is written back, and then the RAM read returns the old row,
-  // so the written-back row is taken instead.
-  logic  h_bypass_q;
-  desc_t h_bypass_desc_q;
-
   always_ff @(posedge clk) begin
     if (h_ready && a_valid) begin
-      h_req_q         <= a_req;
-      h_bypass_q      <= wb_valid && wb_parent == a_req.parent;
-      h_bypass_desc_q <= wb_desc;
+      h_req_q       <= a_req;
+      h_snoop_q     <= loc_snoop;
+      h_snoop_ptr_q <= loc_wr_data;
+    end else if (h_hit) begin
+      h_req_q.loc_known <= 1'b1;
     end
-    if (h_fresh_q) begin
-      h_loc_q <= loc_rd_data;
+    if (h_valid_q) begin
+      h_loc_q <= h_hit ? loc_wr_data : h_loc;
+    end
+  end
+
+  // Stage D takes a repair ahead of the request in H.
+  always_comb begin
+    repair_req        = '0;
+    repair_req.kind   = KIND_REPAIR;
+    repair_req.parent = repair_parent;
+    repair_req.held   = repair_held;
+  end
+
+  assign repair_take = repair_valid && d_ready;
+  assign d_take = repair_take || h_leave;
+  assign d_req = repair_valid ? repair_req : h_req_q;
+
+  // --------------------------------------------------------------------------
+  // Held entries
+  // --------------------------------------------------------------------------
+  // An entry is written back and freed when its last operation has left W,
+  // unless a request on its parent joins it in that cycle.
+  assign release_held = wb_valid && !wb_repair && held_count_q[wb_held] == '0 &&
+      !(a_valid && a_join && a_req.held == wb_held);
+
+  always_ff @(posedge clk) begin
+    if (h_fresh_q && h_req_q.fresh) begin
+      held_rows_q[h_req_q.held] <= desc_rd_data;
+    end
+    if (last_valid) begin
+      held_rows_q[last_held] <= last_desc;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (h_fresh_q) begin
-      held_rows_q[h_req_q.held] <= h_bypass_q ? h_bypass_desc_q : desc_rd_data;
+    if (a_valid && !a_join) begin
+      held_parent_q[a_req.held] <= a_req.parent;
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       held_used_q <= '0;
+      for (int unsigned index = 0; index < HELD; index++) begin
+        held_count_q[index]  <= '0;
+        held_active_q[index] <= '0;
+      end
     end else begin
       for (int unsigned index = 0; index < HELD; index++) begin
-        if (a_valid && held_free == HELD_W'(index)) begin
+        if (a_valid && !a_join && a_req.held == HELD_W'(index)) begin
           held_used_q[index] <= 1'b1;
-        end else if (wb_held_free && wb_held == HELD_W'(index)) begin
+        end else if (release_held && wb_held == HELD_W'(index)) begin
           held_used_q[index] <= 1'b0;
         end
+        held_count_q[index] <= held_count_q[index] +
+            FLIGHT_W'(a_valid && a_req.held == HELD_W'(index)) +
+            FLIGHT_W'(wb_valid && wb_repair && wb_held == HELD_W'(index)) -
+            FLIGHT_W'(last_valid && last_held == HELD_W'(index));
+        held_active_q[index] <= held_active_q[index] +
+            FLIGHT_W'(d_take && d_req.held == HELD_W'(index)) -
+            FLIGHT_W'(last_valid && last_held == HELD_W'(index));
       end
     end
   end
@@ -407,21 +492,17 @@ module nmt_olist
   // --------------------------------------------------------------------------
   // Busy parents and repairs
   // --------------------------------------------------------------------------
-  // A parent stays busy from its acceptance until its last write, and
-  // through the repairs that follow, so each operation reads a current
-  // descriptor and current rows. A repair is known in the last W cycle, so
-  // the busy mark then stays until the repair's own last cycle.
-  logic                wb_repair;
-  logic [PARENT_W-1:0] repair_out;
-
+  // A request marks its parent busy until it leaves X, so the next request
+  // on the parent reaches H as this one finishes W.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       busy_q <= '0;
     end else begin
       for (int unsigned parent = 0; parent < PARENTS; parent++) begin
-        if (a_valid && a_req.kind != KIND_REPAIR && 32'(a_req.parent) == parent) begin
+        if (a_valid && 32'(a_req.parent) == parent) begin
           busy_q[parent] <= 1'b1;
-        end else if (last_valid && !last_repair && 32'(last_parent) == parent) begin
+        end else if (x_valid && x_ready && x_req.kind != KIND_REPAIR &&
+                     32'(x_req.parent) == parent) begin
           busy_q[parent] <= 1'b0;
         end
       end
@@ -437,24 +518,21 @@ module nmt_olist
   /* verilator lint_on UNUSEDSIGNAL */
 
   nmt_fifo_flop #(
-      .WIDTH(PARENT_W),
+      .WIDTH(PARENT_W + HELD_W),
       .DEPTH(HELD)
   ) u_repairs (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (wb_valid && wb_repair),
       .in_ready (repair_in_ready),
-      .in_data  (wb_parent),
+      .in_data  ({wb_parent, wb_held}),
       .out_valid(repair_valid),
       .out_ready(repair_take),
-      .out_data (repair_out),
+      .out_data ({repair_parent, repair_held}),
       .level    (repair_level),
       .full     (repair_full),
       .empty    (repair_empty)
   );
-
-  assign repair_parent = repair_out;
-
   // --------------------------------------------------------------------------
   // Stages D and E: summaries
   // --------------------------------------------------------------------------
@@ -477,9 +555,9 @@ module nmt_olist
   ) u_summary (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (h_valid_q),
+      .in_valid (repair_valid || (h_valid_q && h_go)),
       .in_ready (d_ready),
-      .in_req   (h_req_q),
+      .in_req   (d_req),
       .in_loc   (h_loc),
       .held_rows(held_rows_q),
       .out_valid(e_valid),
@@ -504,9 +582,6 @@ module nmt_olist
   logic                                      plan_bank_wait;
   logic                                      plan_pool_wait;
   row_t                                      row_buffer       [BUFFERS] [LANES];
-  logic                                      x_valid;
-  logic                                      x_ready;
-  request_t                                  x_req;
   lane_t       [     LANES-1:0]              x_lanes;
   logic        [  BUFFER_W-1:0]              x_buffer;
   logic        [     LANES-1:0][ENTRIES-1:0] x_filled;
@@ -680,8 +755,8 @@ module nmt_olist
       .head_entry    (bus.head_entry)
   );
 
-  // The descriptor is written back one cycle after the last row write, so
-  // that a write-back never precedes the rows it describes.
+  // The held entry is updated at the end of W. A release writes the
+  // descriptor back one cycle later, after the last row write.
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -699,8 +774,6 @@ module nmt_olist
       wb_repair <= last_repair;
     end
   end
-
-  assign wb_held_free = wb_valid;
 
   // --------------------------------------------------------------------------
   // Sublist RAM banks and pool
@@ -763,7 +836,8 @@ module nmt_olist
   assign offered = init_done_q && (bus.dec_valid || bus.mnt_valid);
   assign bus.perf_replay = 1'b0;
   assign bus.perf_bank_stall = plan_bank_wait || plan_pool_wait || write_bank_wait;
-  assign bus.perf_hazard_stall = ((offered && !accept) || (side_valid_q && !side_issue)) &&
+  assign bus.perf_hazard_stall = ((offered && !accept) || (side_valid_q && !side_issue) ||
+      (h_valid_q && !h_leave)) &&
       !bus.perf_bank_stall;
 
 endmodule

@@ -290,17 +290,20 @@ module nmt_olist_pick
   // --------------------------------------------------------------------------
   // The fuller sublist of the pair takes one entry from the other.
   logic        repair;
+  logic        repair_found;
   lane_index_t repair_left;
   lane_index_t repair_right;
   logic        repair_fill_left;
 
   always_comb begin
     repair       = r.kind == KIND_REPAIR;
+    repair_found = 1'b0;
     repair_left  = '0;
     repair_right = '0;
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       if (in_lanes[lane].valid && in_lanes[lane].role.repair_left) begin
-        repair_left = LANE_W'(lane);
+        repair_found = 1'b1;
+        repair_left  = LANE_W'(lane);
       end
       if (in_lanes[lane].valid && in_lanes[lane].role.repair_right) begin
         repair_right = LANE_W'(lane);
@@ -619,7 +622,7 @@ module nmt_olist_pick
       rec.loc_id[1]    = spill_entry.id;
       rec.loc_ptr[1]   = spill_ptr;
     end
-    if (repair) begin
+    if (repair && repair_found) begin
       rec.loc_valid[1] = 1'b1;
       if (repair_fill_left) begin
         rec.loc_id[1]  = rows[repair_right][0].id;

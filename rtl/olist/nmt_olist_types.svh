@@ -90,6 +90,7 @@ typedef struct packed {
   logic [PARENT_W-1:0] parent;
   logic [TAG_W-1:0]    tag;
   held_index_t         held;
+  logic                fresh;
   olist_entry_t        entry;
   key_t                key;
   logic                bound_valid;
