@@ -85,7 +85,11 @@ KNOWN_FAIL := test-top-visibility test-top-reset-traffic-paced \
               test-top-refill-exact test-top-meet-cycle test-model-fair-lead \
               test-top-one-per-slot test-top-pending-twice test-top-move-back \
               test-top-tenant-cmd-slots test-top-model-slow-engine \
-              test-olist-slot-stream test-olist-narrow-slot-stream
+              test-olist-slot-stream test-olist-narrow-slot-stream \
+              test-olist-bound-slot test-olist-narrow-bound-slot \
+              test-olist-extract-option-slot test-olist-narrow-extract-option-slot \
+              test-olist-freed-slot test-olist-narrow-freed-slot \
+              test-olist-two-winners-slot test-olist-narrow-two-winners-slot
 
 # The listed tests run side by side once the others are through, so that
 # every testbench they need is already built.

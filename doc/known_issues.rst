@@ -232,6 +232,19 @@ runs in make test and is reported there without failing the run.
        3,012 operations) waits beyond that cycle. Every response matches the
        model, every wait raises perf_hazard_stall, and perf_replay stays at
        zero.
+   * - test-olist-bound-slot, test-olist-narrow-bound-slot,
+       test-olist-extract-option-slot, test-olist-narrow-extract-option-slot,
+       test-olist-freed-slot, test-olist-narrow-freed-slot,
+       test-olist-two-winners-slot, test-olist-narrow-two-winners-slot
+     - Fail, because operations on one parent do not overlap yet. Each case
+       of these tests is a pair of requests on one parent offered back to
+       back, and it is reached only when the second request answers at most
+       two cycles after the first. The engine starts the second request
+       after the last write of the first, so the pairs answer 9 to 29 cycles
+       apart and no case is reached (0 of 108, 40, 24 and 30 at the shipped
+       sublist size, 0 of 108, 60, 48 and 40 in the narrow build). Every
+       response matches the model, every wait raises a stall counter, and
+       perf_replay stays at zero.
    * - test-release-engine-group, test-release-engine-tenant
      - Fail. With the list engine RTL the unit takes only part of a
        one-group burst (1,024 flows, or 64 tenants, due in one ns) before

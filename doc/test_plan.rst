@@ -261,6 +261,20 @@ test-olist-narrow-freed-decision        The same at ``ENTRIES`` = 4 and ``SLOTS`
                                         the wait checks, and the narrow builds of
                                         -two-winners, -pushed-split, -bound-listed and
                                         -extract-option
+test-olist-bound-slot                   A decision with a bound entry one slot behind a request
+                                        that makes w the only eligible entry: a PUSH of w (a
+                                        split where its sublist is full), a PUSH_DEQ that
+                                        pushes w and takes an earlier entry, or a DEQ of that
+                                        entry with w listed. The bound wins, ties and loses
+                                        against w, with no pushed entry, a pushed entry beside
+                                        w or one two sublists away, and a decision one slot
+                                        later takes what was left
+test-olist-narrow-bound-slot            The same at ``ENTRIES`` = 4 and ``SLOTS`` = 8
+``test-olist-*-slot``                   test-olist-extract-option, -freed-decision and
+                                        -two-winners on new seeds at both sizes, with the
+                                        reach check on the option request and the decision
+                                        after it, on the request that frees a sublist and the
+                                        push into its place, and on the two decisions
 rate-olist                              Operations per cycle, each with its perf_hazard_stall,
                                         perf_bank_stall and perf_replay counts, for one
                                         parent under the alternating mixed-weight stream,
@@ -281,6 +295,17 @@ must be high in that cycle or the next one, in at least as many cycles as
 there are waits. perf_replay must not pulse. Each run prints its waits, with
 those that follow an acceptance on the same parent by one cycle counted
 apart, beside the stall counts.
+
+The tests from test-olist-bound-slot to ``test-olist-*-slot`` check the
+waits in the same way and also check that each case is reached (plusarg
+``+reach``). A case is a pair of requests on one parent, and it is reached
+when the second request answers at most two cycles after the first, which
+means that it started one slot behind the first (Normanton-TM Ordered-List
+Engine specification, section 6.1). A pair that answers further apart
+fails the run, because the second request then compared rows that the
+first had already written. Each run prints how many cases it reached.
+tbcheck-olist runs these tests on the testbench mock with ``+mock_steady``,
+where every case must be reached.
 
 test-olist-pending and test-olist-small-pending were retired with the
 pending-set inputs of the decision port (``dec_pend_valid``,

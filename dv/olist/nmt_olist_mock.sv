@@ -56,7 +56,10 @@ module nmt_olist_mock
   logic         [15:0] lfsr;
   string               fault;
 
+  bit                  steady;
+
   initial if (!$value$plusargs("mock_fault=%s", fault)) fault = "none";
+  initial steady = $test$plusargs("mock_steady");
 
   // --------------------------------------------------------------------------
   // Ready
@@ -64,7 +67,9 @@ module nmt_olist_mock
   logic stall;
   logic mnt_first;
 
-  assign stall = lfsr[3:0] == 4'd0;
+  // +mock_steady takes a request in every cycle and answers each after the
+  // same latency, as an engine that overlaps operations on one parent would
+  assign stall = !steady && lfsr[3:0] == 4'd0;
   assign mnt_first = mnt_wait >= MNT_SHARE && fault != "share";
   assign bus.dec_ready = rst_n && bus.init_done && !stall && !(mnt_first && bus.mnt_valid);
   assign bus.mnt_ready = rst_n && bus.init_done && !stall && (mnt_first || !bus.dec_valid ||
@@ -183,8 +188,9 @@ module nmt_olist_mock
   // --------------------------------------------------------------------------
   // Requests and responses
   // --------------------------------------------------------------------------
-  // Latency depends on the parent, so responses of different parents
-  // overtake each other while each parent keeps its order.
+  // Latency depends on the parent except under +mock_steady, so responses
+  // of different parents overtake each other while each parent keeps its
+  // order.
   always_ff @(posedge clk) begin
     response_t rsp;
     int        pick;
@@ -223,7 +229,7 @@ module nmt_olist_mock
         rsp.op     = mnt_take ? bus.mnt_op : bus.dec_op;
         rsp.parent = mnt_take ? bus.mnt_parent : bus.dec_parent;
         rsp.tag    = mnt_take ? bus.mnt_tag : bus.dec_tag;
-        rsp.due    = now + 3 + int'(rsp.parent % 5);
+        rsp.due    = now + 3 + (steady ? 0 : int'(rsp.parent % 5));
         apply(rsp.op, int'(rsp.parent), mnt_take ? bus.mnt_entry : bus.dec_entry,
               mnt_take ? bus.mnt_key : bus.dec_key, !mnt_take && bus.dec_bound_valid, bus.dec_bound,
               !mnt_take && bus.dec_ext_valid, bus.dec_ext_id, rsp);

@@ -177,6 +177,7 @@ module nmt_olist_tb
     logic [23:0] bound_key;
     logic        ext_valid;
     logic [15:0] ext_id;
+    logic [15:0] mark;
   } request_t;
 
   request_t        dec_q     [$];
@@ -315,6 +316,7 @@ module nmt_olist_tb
   olist_entry_t        exp_head_entry     [   TAGS] [HEAD_N];
   int                  exp_seq            [   TAGS];
   bit                  offered_stream     [   TAGS];
+  int                  offered_mark       [   TAGS];
   int                  exp_pushed         [   TAGS];
   int                  exp_bound          [   TAGS];
   int                  exp_ext_defined    [   TAGS];
@@ -363,6 +365,13 @@ module nmt_olist_tb
   int                  accept_parent;
   int unsigned         accept_cycle;
 
+  // Marked requests of the reach checks
+  bit                  reach_check;
+  int unsigned         reach_cases;
+  int unsigned         reach_hits;
+  int                  mark_next;
+  int unsigned         mark_response      [int];
+
   function void scoreboard_reset();
     for (int t = 0; t < int'(TAGS); t++) tag_state[t] = TAG_FREE;
     for (int p = 0; p < int'(PARENTS); p++) begin
@@ -384,6 +393,7 @@ module nmt_olist_tb
     wait_open     = 1'b0;
     slot_check    = 1'b0;
     accept_parent = -1;
+    mark_response.delete();
     dec_q.delete();
     mnt_q.delete();
     ids_reset();
@@ -553,6 +563,7 @@ module nmt_olist_tb
     end
     parent = exp_parent[tag];
     responses++;
+    if (offered_mark[tag] != 0) mark_response[offered_mark[tag]] = cycle;
     if (trace) begin
       $display("cycle %0d response tag %0d status %0d %s key 0x%06x bound %0b extract %0d %s",
                cycle, tag, int'(bus.rsp_status), entry_text(
@@ -1205,6 +1216,7 @@ module nmt_olist_tb
       r                   = (port == DEC) ? dec_q.pop_front() : mnt_q.pop_front();
       tag_state[tag]      = TAG_OFFERED;
       offered_stream[tag] = r.stream;
+      offered_mark[tag]   = int'(r.mark);
       offered[port]       = 1'b1;
       offered_tag[port]   = tag;
     end
@@ -1370,6 +1382,10 @@ module nmt_olist_tb
     if (!$value$plusargs("ops=%d", ops)) ops = 20000;
     trace     = $test$plusargs("trace");
     wait_check = $test$plusargs("waits");
+    reach_check = $test$plusargs("reach");
+    reach_cases = 0;
+    reach_hits = 0;
+    mark_next = 0;
     rng_state = name_hash(seed_name) | 64'h1;
     if (olm_create(PARENTS, MAX_KIDS, HEAD_N, int'(LOC_EN)) != 0) $fatal(1, "model set-up failed");
     settings_default();

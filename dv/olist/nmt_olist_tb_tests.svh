@@ -47,6 +47,47 @@
   endfunction
 
   // --------------------------------------------------------------------------
+  // Reach checks
+  // --------------------------------------------------------------------------
+  // A case between two requests on one parent is reached only when the
+  // second starts one slot behind the first. Both pass P to W without a
+  // stop, so their responses then leave at most two cycles apart. Further
+  // apart, the second request compared rows that the first had already
+  // written, and the case was not tested.
+  int last_mark;
+
+  function request_t marked(input request_t r);
+    mark_next = (mark_next % 65535) + 1;
+    last_mark = mark_next;
+    r.mark    = 16'(mark_next);
+    return r;
+  endfunction
+
+  function void expect_slot(input string what, input int first, input int second);
+    int distance;
+    reach_cases++;
+    if (!mark_response.exists(first) || !mark_response.exists(second)) begin
+      fail_kind("reach", $sformatf("%s: no response to a marked request", what));
+      return;
+    end
+    distance = int'(mark_response[second]) - int'(mark_response[first]);
+    if (distance >= 1 && distance <= 2) begin
+      reach_hits++;
+    end else if (reach_check) begin
+      fail_kind("reach", $sformatf("%s: not reached, responses %0d cycles apart", what,
+                                   distance));
+    end
+  endfunction
+
+  function void report_reach();
+    if (reach_cases > 0 || reach_check) begin
+      $display("  reach %0d of %0d cases with the second request one slot behind the first",
+               reach_hits, reach_cases);
+    end
+    if (reach_check && reach_cases == 0) fail_kind("reach", "no case was checked");
+  endfunction
+
+  // --------------------------------------------------------------------------
   // Directed building blocks
   // --------------------------------------------------------------------------
   function int last_id(input int port);
@@ -1586,6 +1627,7 @@
     int moved[$];
     int keys[$];
     int after;
+    int first;
     back_to_back();
     if (!LOC_EN) $fatal(1, "the EXTRACT option needs the location table");
     for (int round = 0; round < rounds; round++) begin
@@ -1669,13 +1711,20 @@
       moved.push_back(id_at(p, 3 * ENTRIES - 1));
       moved.push_back(id_at(p, 3 * ENTRIES));
 
-      put(DEC, extract(make_push(OL_PUSH_DEQ, p, rank_inside(p, push_block),
-                                 (win_at >= 0) ? early + 20 : early, early + 5), x));
+      put(DEC, marked(extract(make_push(OL_PUSH_DEQ, p, rank_inside(p, push_block),
+                                        (win_at >= 0) ? early + 20 : early, early + 5), x)));
       e = last_id(DEC);
+      first = last_mark;
       case (round % 3)
-        0: put(DEC, make_request(OL_DEQ, p, 0, early + 30));
-        1: put(DEC, extract(make_request(OL_DEQ, p, 0, early + 30), moved[rnd(moved.size())]));
-        default: put_push(DEC, OL_PUSH_DEQ, p, rank_inside(p, push_block), late, early + 30);
+        0: put(DEC, marked(make_request(OL_DEQ, p, 0, early + 30)));
+        1: begin
+          put(DEC, marked(extract(make_request(OL_DEQ, p, 0, early + 30),
+                                  moved[rnd(moved.size())])));
+        end
+        default: begin
+          put(DEC, marked(make_push(OL_PUSH_DEQ, p, rank_inside(p, push_block), late,
+                                    early + 30)));
+        end
       endcase
       after = 4;
       foreach (moved[i]) begin
@@ -1688,6 +1737,7 @@
       put(DEC, make_request(OL_DEQ_HEAD, p, 0, 0));
       put(DEC, make_request(OL_DEQ, p, 0, late + 200));
       wait_quiet();
+      expect_slot($sformatf("EXTRACT option, round %0d", round), first, last_mark);
       expect_back("PUSH_DEQ with the EXTRACT option", p, after, OLS_OK, (win_at >= 0) ? w : e);
       if (ext_at < 0) id_give(x);
       empty_parent(p);
@@ -1738,6 +1788,7 @@
     int at_b;
     int keys[$];
     int pairs[$];
+    int first;
     back_to_back();
     pairs = '{0, 1, 0, 3, 1, 2, 2, 0, 3, 0, 1, 0, 3, 2, 2, 2};
     for (int round = 0; round < rounds; round++) begin
@@ -1762,33 +1813,41 @@
 
       case ((round / 2) % 5)
         0: begin
-          put(DEC, make_request(OL_DEQ, p, 0, early + 5));
-          put(DEC, make_request(OL_DEQ, p, 0, early + 15));
+          put(DEC, marked(make_request(OL_DEQ, p, 0, early + 5)));
+          first = last_mark;
+          put(DEC, marked(make_request(OL_DEQ, p, 0, early + 15)));
         end
         1: begin
           // Both clamped
-          put(DEC, make_request(OL_DEQ, p, 0, early - 20));
-          put(DEC, make_request(OL_DEQ, p, 0, early - 20));
+          put(DEC, marked(make_request(OL_DEQ, p, 0, early - 20)));
+          first = last_mark;
+          put(DEC, marked(make_request(OL_DEQ, p, 0, early - 20)));
         end
         2: begin
           // PUSH_DEQs pushing late entries into a third sublist
-          put_push(DEC, OL_PUSH_DEQ, p, rank_inside(p, rnd(3)), late, early + 5);
-          put_push(DEC, OL_PUSH_DEQ, p, rank_inside(p, rnd(3)), late, early + 15);
+          put(DEC, marked(make_push(OL_PUSH_DEQ, p, rank_inside(p, rnd(3)), late, early + 5)));
+          first = last_mark;
+          put(DEC, marked(make_push(OL_PUSH_DEQ, p, rank_inside(p, rnd(3)), late, early + 15)));
         end
         3: begin
           // Bounds that lose, the second one on the tie rule
-          put(DEC, bound(make_request(OL_DEQ, p, 0, early + 5), rank_at(p, at_a) + 1, early));
-          put(DEC, bound(make_request(OL_DEQ, p, 0, early + 15), rank_at(p, at_b), early + 10));
+          put(DEC, marked(bound(make_request(OL_DEQ, p, 0, early + 5), rank_at(p, at_a) + 1,
+                                early)));
+          first = last_mark;
+          put(DEC, marked(bound(make_request(OL_DEQ, p, 0, early + 15), rank_at(p, at_b),
+                                early + 10)));
         end
         default: begin
           // EXTRACT options on the neighbours of the winners
-          put(DEC, extract(make_request(OL_DEQ, p, 0, early + 5),
-                           id_at(p, neighbour(at_a, at_b, count))));
-          put(DEC, extract(make_request(OL_DEQ, p, 0, early + 15),
-                           id_at(p, neighbour(at_b, at_a, count))));
+          put(DEC, marked(extract(make_request(OL_DEQ, p, 0, early + 5),
+                                  id_at(p, neighbour(at_a, at_b, count)))));
+          first = last_mark;
+          put(DEC, marked(extract(make_request(OL_DEQ, p, 0, early + 15),
+                                  id_at(p, neighbour(at_b, at_a, count)))));
         end
       endcase
       wait_quiet();
+      expect_slot($sformatf("two winners, round %0d", round), first, last_mark);
       expect_ids("two decisions one slot apart", p, OLS_OK, '{a, b});
       put(DEC, make_request(OL_DEQ, p, 0, late + 200));
       put(DEC, make_request(OL_DEQ_HEAD, p, 0, 0));
@@ -2167,6 +2226,8 @@
     int late;
     int early;
     int keys[$];
+    int first;
+    int second;
     back_to_back();
     for (int round = 0; round < rounds; round++) begin
       p = (2 * round) % int'(PARENTS);
@@ -2183,27 +2244,186 @@
 
       // P empties S2
       case (round % 3)
-        0: put(DEC, make_request(OL_DEQ, p, 0, early + 5));
-        1: put(DEC, extract(make_request(OL_DEQ, p, 0, late + 200), y));
-        default: put_push(DEC, OL_PUSH_DEQ, p, rank_inside(p, 0), late, early + 5);
+        0: put(DEC, marked(make_request(OL_DEQ, p, 0, early + 5)));
+        1: put(DEC, marked(extract(make_request(OL_DEQ, p, 0, late + 200), y)));
+        default: put(DEC, marked(make_push(OL_PUSH_DEQ, p, rank_inside(p, 0), late, early + 5)));
       endcase
+      first = last_mark;
       put_push(DEC, OL_PUSH, q, rank_inside(q, 0), base[q], 0);
 
       // P pushes where S2 stood
       if (round % 2 == 0) begin
-        put_push(DEC, OL_PUSH_DEQ, p, layout_rank(p, 2 * ENTRIES) + 8 * (round % 3), late, early);
+        put(DEC, marked(make_push(OL_PUSH_DEQ, p, layout_rank(p, 2 * ENTRIES) + 8 * (round % 3),
+                                  late, early)));
       end else begin
-        put_push(DEC, OL_PUSH, p, layout_rank(p, 2 * ENTRIES) + 8 * (round % 3), late, 0);
+        put(DEC, marked(make_push(OL_PUSH, p, layout_rank(p, 2 * ENTRIES) + 8 * (round % 3),
+                                  late, 0)));
       end
       e = last_id(DEC);
+      second = last_mark;
       put_push(DEC, OL_PUSH, q, rank_inside(q, 1), base[q], 0);
       put_push(DEC, OL_PUSH, p, layout_rank(p, 2 * ENTRIES + 4), late, 0);
       if (LOC_EN) put(DEC, make_request(OL_EXTRACT, p, e, 0));
       put(DEC, make_request(OL_DEQ_HEAD, q, 0, 0));
       put(DEC, make_request(OL_DEQ, p, 0, late + 200));
       wait_quiet();
+      expect_slot($sformatf("freed sublist pushed into, round %0d", round), first, second);
       if (olm_find(y) >= 0) fail($sformatf("round %0d: y %0d still listed", round, y));
       empty_parent(q);
+      empty_parent(p);
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Bound entry one slot behind an edit
+  // --------------------------------------------------------------------------
+  // Full sublists S0 to S2 and a partly full S3, all late. Request a makes w
+  // the only early entry one slot before decision b: it pushes w (a split
+  // where w's sublist is full), pushes w and takes an earlier v, or takes v
+  // with w already listed. Decision b carries a bound that wins, ties or
+  // loses against w, with no pushed entry or with a pushed entry e beside w
+  // or two sublists away. Decision c, one slot later, must see what b left.
+  task automatic test_bound_slot(input int rounds);
+    int p;
+    int tail;
+    int count;
+    int late;
+    int early;
+    int kind_a;
+    int kind_b;
+    int block;
+    int far_block;
+    int w_at;
+    int v_at;
+    int w;
+    int w_rank;
+    int v;
+    int e;
+    int e_rank;
+    int b;
+    int b_rank;
+    int first_rank;
+    int expect_a;
+    int expect_b;
+    int expect_c;
+    int won;
+    int mark_a;
+    int mark_b;
+    int keys[$];
+    string what;
+    back_to_back();
+    for (int round = 0; round < rounds; round++) begin
+      p = round % int'(PARENTS);
+      tail = 1 + int'(rnd(ENTRIES - 2));
+      count = 3 * ENTRIES + tail;
+      late = base[p] + 1000;
+      early = base[p] + 10;
+      kind_a = round % 3;
+      kind_b = (round / 3) % 9;
+      block = rnd(4);
+      far_block = (block <= 1) ? block + 2 : block - 2;
+
+      // Layout, with w listed for the third kind of request a
+      keys.delete();
+      for (int i = 0; i < count; i++) keys.push_back(late + int'(rnd(100)));
+      w_at = block * ENTRIES + int'(rnd((block == 3) ? tail : ENTRIES));
+      v_at = int'(rnd(count));
+      if (v_at == w_at) v_at = (w_at == 0) ? 1 : w_at - 1;
+      if (kind_a != 0) keys[v_at] = early - 5;
+      if (kind_a == 2) keys[w_at] = early;
+      fill_ascending(DEC, p, count, keys);
+      wait_quiet();
+      v = (kind_a != 0) ? id_at(p, v_at) : -1;
+
+      // Request a
+      case (kind_a)
+        0: begin
+          w_rank = rank_inside(p, block);
+          put(DEC, marked(make_push(OL_PUSH, p, w_rank, early, 0)));
+          w = last_id(DEC);
+          expect_a = w;
+        end
+        1: begin
+          w_rank = rank_inside(p, block);
+          put(DEC, marked(make_push(OL_PUSH_DEQ, p, w_rank, early, early - 3)));
+          w = last_id(DEC);
+          expect_a = v;
+        end
+        default: begin
+          w = id_at(p, w_at);
+          w_rank = rank_at(p, w_at);
+          put(DEC, marked(make_request(OL_DEQ, p, 0, early - 3)));
+          expect_a = v;
+        end
+      endcase
+      mark_a = last_mark;
+
+      // Decision b: pushed entry, bound rank and the expected winners
+      e = -1;
+      e_rank = 0;
+      case (kind_b)
+        3: e_rank = w_rank + 2;
+        4, 8: e_rank = rank_inside(p, far_block);
+        5, 7: e_rank = w_rank - 2;
+        6: e_rank = w_rank;
+        default: e_rank = 0;
+      endcase
+      first_rank = (kind_b >= 3 && key_le(24'(e_rank), 24'(w_rank)) && e_rank != w_rank) ?
+          e_rank : w_rank;
+      case (kind_b)
+        0, 3: b_rank = w_rank - 1;
+        1, 6: b_rank = w_rank;
+        2: b_rank = w_rank + 1;
+        4: b_rank = first_rank;
+        5: b_rank = e_rank;
+        7: b_rank = w_rank - 3;
+        default: b_rank = ((far_block > block) ? e_rank : w_rank) + 1;
+      endcase
+      if (kind_b < 3) begin
+        put(DEC, marked(bound(make_request(OL_DEQ, p, 0, early + 5), b_rank, early)));
+      end else begin
+        put(DEC, marked(bound(make_push(OL_PUSH_DEQ, p, e_rank, early, early + 5), b_rank,
+                              early)));
+        e = last_id(DEC);
+      end
+      b = bound_id;
+      mark_b = last_mark;
+
+      // Winner of b and of c. A bound loses every rank tie, and a pushed
+      // entry loses a tie against a listed one.
+      won = 0;
+      expect_c = -1;
+      case (kind_b)
+        0, 3, 7: begin
+          won = 1;
+          expect_b = b;
+          expect_c = (kind_b == 7) ? e : w;
+        end
+        1, 2: expect_b = w;
+        5: begin
+          expect_b = e;
+          expect_c = w;
+        end
+        6: begin
+          expect_b = w;
+          expect_c = e;
+        end
+        default: begin
+          expect_b = (first_rank == w_rank) ? w : e;
+          expect_c = (first_rank == w_rank) ? e : w;
+        end
+      endcase
+      put(DEC, marked(make_request(OL_DEQ, p, 0, early + 5)));
+      wait_quiet();
+
+      what = $sformatf("bound one slot behind, round %0d (request %0d, decision %0d)", round,
+                       kind_a, kind_b);
+      expect_slot({what, ", a to b"}, mark_a, mark_b);
+      expect_slot({what, ", b to c"}, mark_b, last_mark);
+      expect_back(what, p, 2, OLS_OK, expect_a);
+      expect_back(what, p, 1, OLS_OK, expect_b);
+      if (expect_c >= 0) expect_back(what, p, 0, OLS_OK, expect_c);
+      expect_bound(what, p, '{won, 0});
       empty_parent(p);
     end
   endtask
@@ -2567,6 +2787,7 @@
       "moved-extract": test_moved_extract(count);
       "freed-decision": test_freed_decision(count);
       "slot-stream":  test_slot_stream(count);
+      "bound-slot":   test_bound_slot(count);
       "directed": begin
         test_split_borrow(count / 10);
         test_pushed_split(count / 10);
@@ -2592,6 +2813,7 @@
     $display("  perf_op %0d perf_replay %0d perf_bank_stall %0d perf_hazard_stall %0d", perf_ops,
              perf_replays, perf_bank_stalls, perf_hazard_stalls);
     report_waits();
+    report_reach();
     if (resets_done == 0 && perf_ops != accepted) begin
       fail($sformatf("perf_op pulsed %0d times for %0d accepted requests", perf_ops, accepted));
     end

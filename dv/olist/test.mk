@@ -154,6 +154,27 @@ TESTS += $(OLIST_SLOT_TARGETS)
 
 $(foreach t,$(OLIST_SLOT_TESTS),$(eval $(call OLIST_TEST_RULE,$(t),$(call olist_log,$(t)))))
 
+# Pairs of requests on one parent one slot apart (+reach): a bound entry
+# one slot behind an edit, the EXTRACT option, a freed sublist pushed into
+# and winners in different sublists. A case counts only when the second
+# request of the pair answers at most two cycles after the first, so these
+# fail on an engine that does not overlap operations on one parent.
+OLIST_REACH_TESTS := \
+  bound-slot:reduced:bound-slot:bound-slot-woad:+ops=54+waits+reach \
+  narrow-bound-slot:narrow:bound-slot:narrow-bound-slot-sedge:+ops=54+waits+reach \
+  extract-option-slot:reduced:extract-option:extract-option-slot-rocket:+ops=40+waits+reach \
+  narrow-extract-option-slot:narrow:extract-option:narrow-extract-option-slot-chervil:+ops=60+waits+reach \
+  freed-slot:reduced:freed-decision:freed-slot-comfrey:+ops=24+waits+reach \
+  narrow-freed-slot:narrow:freed-decision:narrow-freed-slot-tormentil:+ops=48+waits+reach \
+  two-winners-slot:reduced:two-winners:two-winners-slot-bugle:+ops=30+waits+reach \
+  narrow-two-winners-slot:narrow:two-winners:narrow-two-winners-slot-speedwell:+ops=40+waits+reach
+
+OLIST_REACH_TARGETS := $(foreach t,$(OLIST_REACH_TESTS),test-olist-$(call olist_word,$(t),1))
+TESTS += $(OLIST_REACH_TARGETS)
+.PHONY: $(OLIST_REACH_TARGETS)
+
+$(foreach t,$(OLIST_REACH_TESTS),$(eval $(call OLIST_TEST_RULE,$(t),$(call olist_log,$(t)))))
+
 # Random same-parent streams at ENTRIES = 4 over several seeds, with both
 # options on the even seeds. The short set runs in make test, the long set
 # only under its own target. Every seed runs, and any failure fails the set.
@@ -211,7 +232,8 @@ rate-olist: $(OLIST_BUILD)/reduced/Vnmt_olist_tb
 	    tail -n 30 $(OLIST_RATE_LOG); exit 1; \
 	  fi
 
-# Runs every scenario on the testbench mock, then checks that injected mock
+# Runs every scenario on the testbench mock, the reach tests with a mock
+# that takes a request in every cycle, then checks that injected mock
 # faults make the testbench fail.
 OLIST_FAULTS := entry key head order ready share drop bound extract
 
@@ -223,6 +245,13 @@ tbcheck-olist: $(foreach b,reduced release small narrow,$(OLIST_BUILD)/mock_$(b)
 	    >$(OLIST_BUILD)/tbcheck/$$1.log 2>&1 \
 	    || { echo "mock $$1: FAIL"; tail -n 20 $(OLIST_BUILD)/tbcheck/$$1.log; exit 1; }; \
 	  echo "mock $$1: $$(grep -h 'requests,' $(OLIST_BUILD)/tbcheck/$$1.log)"; \
+	done
+	@for t in $(OLIST_REACH_TESTS); do \
+	  set -- $${t//:/ }; args=$${5:-}; \
+	  $(OLIST_BUILD)/mock_$$2/Vnmt_olist_tb +scenario=$$3 +seed=$$4 $${args//+/ +} +mock_steady \
+	    >$(OLIST_BUILD)/tbcheck/$$1.log 2>&1 \
+	    || { echo "mock $$1: FAIL"; tail -n 20 $(OLIST_BUILD)/tbcheck/$$1.log; exit 1; }; \
+	  echo "mock $$1: $$(grep -h 'reach ' $(OLIST_BUILD)/tbcheck/$$1.log)"; \
 	done
 	@for f in $(OLIST_FAULTS); do \
 	  if $(OLIST_BUILD)/mock_reduced/Vnmt_olist_tb +scenario=mixed +seed=fault-$$f +ops=8000 \
