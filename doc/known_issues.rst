@@ -237,11 +237,11 @@ runs in make test and is reported there without failing the run.
        test-olist-freed-slot, test-olist-narrow-freed-slot,
        test-olist-two-winners-slot, test-olist-narrow-two-winners-slot
      - Fail, because operations on one parent do not overlap yet. Each case
-       of these tests is a pair of requests on one parent offered back to
-       back, and it is reached only when the second request answers at most
-       two cycles after the first. The engine starts the second request
-       after the last write of the first, so the pairs answer 9 to 29 cycles
-       apart and no case is reached (0 of 108, 40, 24 and 30 at the shipped
+       of these tests is a pair of requests on one parent offered one slot
+       apart, and it is reached only when the second request answers within
+       four cycles of the first. The engine starts the second request after
+       the last write of the first, so the pairs answer 9 to 29 cycles apart
+       and no case is reached (0 of 108, 40, 24 and 30 at the shipped
        sublist size, 0 of 108, 60, 48 and 40 in the narrow build). Every
        response matches the model, every wait raises a stall counter, and
        perf_replay stays at zero.

@@ -298,14 +298,17 @@ apart, beside the stall counts.
 
 The tests from test-olist-bound-slot to ``test-olist-*-slot`` check the
 waits in the same way and also check that each case is reached (plusarg
-``+reach``). A case is a pair of requests on one parent, and it is reached
-when the second request answers at most two cycles after the first, which
-means that it started one slot behind the first (Normanton-TM Ordered-List
-Engine specification, section 6.1). A pair that answers further apart
-fails the run, because the second request then compared rows that the
-first had already written. Each run prints how many cases it reached.
-tbcheck-olist runs these tests on the testbench mock with ``+mock_steady``,
-where every case must be reached.
+``+reach``). A case is a pair of requests on one parent offered one slot
+apart. Both pass P to W without a stop, so their responses leave as far
+apart as their P stages. At two cycles the second request compares the
+first one's edited rows from the X registers, and at three or four cycles
+from the write buffer (Normanton-TM Ordered-List Engine specification,
+section 6.3). A case is reached when its responses are at most four cycles
+apart, which leaves room for a fix-up or a lane wait in P, and a run fails
+when any case is further apart or when no case is two cycles apart. Each
+run prints both counts. tbcheck-olist runs these tests on the testbench
+mock with ``+mock_steady``, which answers every request after the same
+latency.
 
 test-olist-pending and test-olist-small-pending were retired with the
 pending-set inputs of the decision port (``dec_pend_valid``,

@@ -369,6 +369,7 @@ module nmt_olist_tb
   bit                  reach_check;
   int unsigned         reach_cases;
   int unsigned         reach_hits;
+  int unsigned         reach_near;
   int                  mark_next;
   int unsigned         mark_response      [int];
 
@@ -1385,6 +1386,7 @@ module nmt_olist_tb
     reach_check = $test$plusargs("reach");
     reach_cases = 0;
     reach_hits = 0;
+    reach_near = 0;
     mark_next = 0;
     rng_state = name_hash(seed_name) | 64'h1;
     if (olm_create(PARENTS, MAX_KIDS, HEAD_N, int'(LOC_EN)) != 0) $fatal(1, "model set-up failed");

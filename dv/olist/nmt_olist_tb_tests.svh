@@ -49,11 +49,17 @@
   // --------------------------------------------------------------------------
   // Reach checks
   // --------------------------------------------------------------------------
-  // A case between two requests on one parent is reached only when the
-  // second starts one slot behind the first. Both pass P to W without a
-  // stop, so their responses then leave at most two cycles apart. Further
-  // apart, the second request compared rows that the first had already
-  // written, and the case was not tested.
+  // A case is a pair of requests on one parent. Both pass P to W without a
+  // stop, so the distance of their responses is that of their P stages. At
+  // two cycles the second request compares the first one's edited rows from
+  // the X registers, at three or four from the write buffer, and further
+  // apart the rows were already written and the case was not reached. Waits
+  // of the second request in P (a fix-up, more candidates than lanes) may
+  // push a case from two to four cycles, so a run passes when every case is
+  // within four cycles and at least one is at two.
+  localparam int REACH_SLOT = 2;
+  localparam int REACH_FORWARD = 4;
+
   int last_mark;
 
   function request_t marked(input request_t r);
@@ -71,8 +77,10 @@
       return;
     end
     distance = int'(mark_response[second]) - int'(mark_response[first]);
-    if (distance >= 1 && distance <= 2) begin
+    if (distance <= REACH_SLOT) begin
       reach_hits++;
+    end else if (distance <= REACH_FORWARD) begin
+      reach_near++;
     end else if (reach_check) begin
       fail_kind("reach", $sformatf("%s: not reached, responses %0d cycles apart", what,
                                    distance));
@@ -81,10 +89,10 @@
 
   function void report_reach();
     if (reach_cases > 0 || reach_check) begin
-      $display("  reach %0d of %0d cases with the second request one slot behind the first",
-               reach_hits, reach_cases);
+      $display("  reach %0d of %0d cases one slot apart, %0d more within %0d cycles", reach_hits,
+               reach_cases, reach_near, REACH_FORWARD);
     end
-    if (reach_check && reach_cases == 0) fail_kind("reach", "no case was checked");
+    if (reach_check && reach_hits == 0) fail_kind("reach", "no case one slot apart");
   endfunction
 
   // --------------------------------------------------------------------------

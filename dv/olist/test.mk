@@ -154,11 +154,12 @@ TESTS += $(OLIST_SLOT_TARGETS)
 
 $(foreach t,$(OLIST_SLOT_TESTS),$(eval $(call OLIST_TEST_RULE,$(t),$(call olist_log,$(t)))))
 
-# Pairs of requests on one parent one slot apart (+reach): a bound entry
-# one slot behind an edit, the EXTRACT option, a freed sublist pushed into
-# and winners in different sublists. A case counts only when the second
-# request of the pair answers at most two cycles after the first, so these
-# fail on an engine that does not overlap operations on one parent.
+# Pairs of requests on one parent offered one slot apart (+reach): a bound
+# entry one slot behind an edit, the EXTRACT option, a freed sublist pushed
+# into and winners in different sublists. A case is reached when the second
+# request of the pair answers within four cycles of the first, and at least
+# one case must answer two cycles after it, so these fail on an engine that
+# does not overlap operations on one parent.
 OLIST_REACH_TESTS := \
   bound-slot:reduced:bound-slot:bound-slot-woad:+ops=54+waits+reach \
   narrow-bound-slot:narrow:bound-slot:narrow-bound-slot-sedge:+ops=54+waits+reach \
