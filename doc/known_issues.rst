@@ -269,17 +269,17 @@ runs in make test and is reported there without failing the run.
        in service, and a rate set while the flow is in service is used for
        the advance of the frame already granted, one grant early.
    * - List engine rate
-     - Missed. make rate-olist measures 0.111 operations per cycle for
-       the mixed-weight stream and 0.111 for the clamp-heavy stream on
-       one parent against 0.5, 0.844 over 64 parents against 1.0, and
-       0.079 for the one-parent stream with both decision options,
-       with perf_hazard_stall at 64,291, 63,991, 3,810 and 88,571,
+     - Missed. make rate-olist measures 0.166 operations per cycle for
+       the mixed-weight stream and 0.167 for the clamp-heavy stream on
+       one parent against 0.5, 0.865 over 64 parents against 1.0, and
+       0.111 for the one-parent stream with both decision options,
+       with perf_hazard_stall at 40,325, 39,994, 2,375 and 63,945,
        perf_bank_stall at 61, 0, 0 and 4,730, and
        perf_replay at zero over the 8,000 operations of each stream. The
-       engine has the stages of the Normanton-TM Ordered-List Engine
-       specification, section 6.1, but operations on one parent do not
-       overlap (section 7.1 of that specification), so one parent takes
-       about nine cycles per operation and more when a repair follows.
+       operations of one parent share its held descriptor, but only one of
+       them is in the stages D to W at a time (section 7.1 of the
+       Normanton-TM Ordered-List Engine specification), so one parent takes
+       six cycles per operation and more when a repair follows.
        Over 64 parents a second request that meets a busy parent while the
        one parking register is taken holds the port. The dirty
        sublists, forwarded rows, write buffer and kept minimums of section 6
@@ -291,7 +291,7 @@ runs in make test and is reported there without failing the run.
        which costs the parent one more pass through the pipeline.
    * - List engine timing and size
      - Not timed and not synthesized. The two smallest minimum keys of D,
-       the smallest key of each lane in L, the minimum key of each edited
+       the smallest key of each lane in R, the minimum key of each edited
        row and the slot update in W are chains of compares in one stage,
        not the pipelined searches or the sorted key arrays of the
        specification. make synth-unit-olist and make stat-unit-olist were
@@ -301,7 +301,7 @@ runs in make test and is reported there without failing the run.
    * - List engine latency and the root
      - The engine specification allows a response up to 256 cycles after
        its request, but the root takes a decision's length N_VIS - 2 cycles
-       after the decision, and an idle tenant list answers in 8 cycles.
+       after the decision, and an idle tenant list answers in 7 cycles.
        The margin is checked by an assertion in the root checker. The
        scheduler also relies on an idle engine accepting the class request
        in its decision cycle, which the engine specification does not

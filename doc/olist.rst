@@ -560,10 +560,13 @@ No free sublist for a split or a new sublist    P             perf_bank_stall
 ------------
 
 The RTL implements the ports and the behaviour of sections 3 and 4 with the
-stages A to W of section 6.1, each with its own valid and hold. Operations
-on different parents overlap in every stage. Operations on one parent
-overlap from A to H, but only one of them is in the stages D to W at a
-time.
+stages A, H, D, E, P, R, X and W, each with its own valid and hold. Stage L
+of section 6.1 is merged into R, where the rows read in the last P cycle
+are compared straight from the RAM output and the rows read before them
+from the row buffer. Operations on different parents overlap in every
+stage. Operations on one parent overlap from A to H, but only one of them
+is in the stages D to W at a time, except that the next one enters D in the
+last W cycle of the one ahead.
 
 The descriptor of a parent with operations in flight stays in a held entry
 (section 6.2). A request on a parent that is not held takes a free entry and
@@ -573,22 +576,27 @@ operation updates the entry in place at the end of W. The entry is written
 back to the descriptor RAM and freed in the cycle after its last operation
 leaves W, unless a request on the same parent joins it in that cycle.
 
-A request marks its parent busy from A until it leaves X. A request on a
+A request marks its parent busy from A until it enters X. A request on a
 busy parent is accepted into one parking register, so that requests on
 other parents behind it are accepted, and it starts when the mark clears. A
 later request on the parked request's parent, or any request while the
 register is taken and the request cannot start, waits at the port. An
-operation leaves H for D only when no older operation of its parent is in
-D to W and no repair that the last one called for is waiting. It therefore
-reads a held entry holding every change made before it, and every row that
-it reads from the RAM in P has been written. The location read of A is
-completed in A and H with the location writes made since, so an EXTRACT
-finds an id that the operation ahead of it has just pushed or moved. Each
-cycle in which a request waits at the port, in the parking register or in H
-raises ``perf_hazard_stall``.
+operation leaves H for D when no older operation of its parent is in D to
+W, or when the only one is in its last W cycle and needs no repair, and no
+repair is waiting. W updates the held entry at the end of that cycle, so D
+reads an entry holding every change made before it, and every row that the
+operation reads from the RAM in P has been written. The location read of A
+is completed in A and H with the location writes made since, up to the
+cycle in which the operation leaves H, so an EXTRACT finds an id that the
+operation ahead of it has just pushed or moved. The request in H leaves in
+the last W cycle of the operation ahead without A seeing it, so that
+``dec_ready`` does not depend on the W update, and H then stays empty for
+one cycle. Each cycle in which a request waits at the port, in the parking
+register or in H raises ``perf_hazard_stall``.
+
 Nothing is sent back to an earlier stage and nothing makes a second pass,
 so ``perf_replay`` is never raised. An idle engine accepts a request in the
-cycle it is offered and answers 8 cycles later.
+cycle it is offered and answers 7 cycles later.
 
 The work of each stage is given in the following table.
 
@@ -603,9 +611,8 @@ D     Summary compares on every slot, the two smallest minimum keys
 E     Priority encodes of the push, eligible, located and repair vectors
 P     Lanes in chain order, reservation of a new sublist, row reads of one
       row per bank in each cycle
-R     Rows land in the row buffer entry of the operation
-L     Row compares per lane, smallest key of each lane without the
-      extracted entry
+R     Rows land in the row buffer entry of the operation, row compares
+      per lane, smallest key of each lane without the extracted entry
 X     Extract, decision key, pick across lanes in chain order, bound
       entry, spill, row edits by masks
 W     Row, location and pool writes of one row per bank in each cycle,
@@ -654,9 +661,9 @@ Stage-by-stage valid and hold      Built. Waits happen only at the port, in
 (6.1, 6.8)                         H, in P and in W, and every one is
                                    counted.
 Same-parent operations one slot    Not built. An operation on a parent
-apart (6.1)                        enters D in the cycle after the one ahead
-                                   of it leaves W, eight cycles after that
-                                   one entered D.
+apart (6.1)                        enters D in the last W cycle of the one
+                                   ahead of it, six cycles after that one
+                                   entered D.
 Row encode and edit in one stage   Built.
 by masks (6.1)
 Held descriptors (6.2)             Partly built. The operations of one
@@ -664,8 +671,9 @@ Held descriptors (6.2)             Partly built. The operations of one
                                    by default), which each one updates by
                                    slot at the end of W. There are no dirty
                                    marks or kept minimums.
-Dirty sublists, distance table,    Not built, and not needed while only one
-write buffer (6.3)                 operation of a parent is in D to W.
+Dirty sublists, distance table,    Not built, and not needed while no
+write buffer (6.3)                 operation of a parent reads a sublist
+                                   before the one ahead has written it.
 Compare lanes and the pick in      Built, with six lanes. ``LANES`` is a
 chain order (6.3)                  fixed value of six, not a parameter.
 Fix-up operations (6.3)            Built as the repairs of 7.1, for every
@@ -681,15 +689,16 @@ Freed-sublist hold (6.5)           Not needed. A sublist is freed in W
                                    enters D.
 Kept minimums (6.6)                Not built. D finds the two smallest
                                    minimum keys of the held descriptor, and
-                                   L the smallest key of each lane.
+                                   R the smallest key of each lane.
 Sorted key arrays (5)              Not built. The minimum key of an edited
                                    row is found in W, and rows are 4,096
                                    bits at 64 entries.
 Pushed-id bits for EXTRACT (5)     Built.
 ================================== ==========================================
 
-The minimum searches of D, L and W and the slot update of W are chains of
-compares in one stage and have not been timed.
+The minimum searches of D, R and W and the slot update of W are chains of
+compares in one stage and have not been timed. The pair check of W also
+decides whether the next operation on the parent leaves H in that cycle.
 
 7.3 Measured rate
 -----------------
@@ -701,15 +710,15 @@ stream.
 =================== ====== ===== ================= =============== ===========
 Stream              Target Rate  perf_hazard_stall perf_bank_stall perf_replay
 =================== ====== ===== ================= =============== ===========
-One parent, mixed   0.5    0.124 56,353            61              0
-One parent, clamp   0.5    0.125 55,992            0               0
-64 parents          1.0    0.877 3,043             0               0
-One parent, options 0.5    0.088 82,401            4,730           0
+One parent, mixed   0.5    0.166 40,325            61              0
+One parent, clamp   0.5    0.167 39,994            0               0
+64 parents          1.0    0.865 2,375             0               0
+One parent, options 0.5    0.111 63,945            4,730           0
 =================== ====== ===== ================= =============== ===========
 
-On one parent the rate is set by the eight cycles from the D stage of one
-operation to the D stage of the next (seven stages and the cycle in which
-the held entry is updated), and by the repairs. The hazard waits are the
+On one parent the rate is set by the six cycles from the D stage of one
+operation to the D stage of the next (the stages D to W), and by the
+repairs. The hazard waits are the
 cycles in which a request waits for its busy parent or in H. The bank waits
 come from operations whose rows share a bank, in P for the reads and in W
 for the writes. Over 64 parents a second request that meets a busy parent

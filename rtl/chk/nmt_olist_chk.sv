@@ -53,9 +53,9 @@ module nmt_olist_chk
     input logic         [    $clog2(ENTRIES * SLOTS / 2 + 1)-1:0] finish_total,
     input logic                                                   repair_pending,
     input logic                                                   walk_active,
-    input logic                                                   desc_wr_en,
-    input logic         [$clog2((PARENTS < 2) ? 2 : PARENTS)-1:0] desc_wr_addr,
-    input logic         [                             DESC_W-1:0] desc_wr_data,
+    input logic                                                   desc_valid,
+    input logic         [$clog2((PARENTS < 2) ? 2 : PARENTS)-1:0] desc_parent,
+    input logic         [                             DESC_W-1:0] desc_data,
     input logic         [                              BANKS-1:0] bank_wr_en,
     input logic         [                         ROW_ADDR_W-1:0] bank_wr_addr  [BANKS],
     input olist_entry_t [                            ENTRIES-1:0] bank_wr_data  [BANKS],
@@ -112,7 +112,7 @@ module nmt_olist_chk
   row_t                rows_q  [SHADOW_ROWS];
   logic  [TOTAL_W-1:0] totals_q[    PARENTS];
 
-  assign desc = desc_t'(desc_wr_data);
+  assign desc = desc_t'(desc_data);
 
   always_ff @(posedge clk) begin
     for (int unsigned bank = 0; bank < BANKS; bank++) begin
@@ -133,7 +133,7 @@ module nmt_olist_chk
   end
 
   // --------------------------------------------------------------------------
-  // Descriptor write-back
+  // Descriptor after each operation
   // --------------------------------------------------------------------------
   logic chain_sorted;
   logic summaries_exact;
@@ -195,34 +195,34 @@ module nmt_olist_chk
     total_matches = (int'(desc.total) == sum) && (sum <= LIST_MAX);
   end
 
-  logic write_back;
+  logic finished;
 
-  assign write_back = desc_wr_en && !walk_active;
+  assign finished = desc_valid && !walk_active;
 
   a_sorted :
-  assert property (@(posedge clk) disable iff (!rst_n) write_back |-> chain_sorted)
-  else $error("parent %0d written back out of rank order", desc_wr_addr);
+  assert property (@(posedge clk) disable iff (!rst_n) finished |-> chain_sorted)
+  else $error("parent %0d out of rank order", desc_parent);
 
   a_summaries :
-  assert property (@(posedge clk) disable iff (!rst_n) write_back |-> summaries_exact)
-  else $error("parent %0d written back with a stale summary", desc_wr_addr);
+  assert property (@(posedge clk) disable iff (!rst_n) finished |-> summaries_exact)
+  else $error("parent %0d with a stale summary", desc_parent);
 
   a_adjacent :
   assert property (@(posedge clk) disable iff (!rst_n)
-      write_back && !repair_pending |-> no_adjacent_partial)
-  else $error("parent %0d has two adjacent partly full sublists", desc_wr_addr);
+      finished && !repair_pending |-> no_adjacent_partial)
+  else $error("parent %0d has two adjacent partly full sublists", desc_parent);
 
   a_total :
-  assert property (@(posedge clk) disable iff (!rst_n) write_back |-> total_matches)
-  else $error("parent %0d count %0d differs from its sublists", desc_wr_addr, desc.total);
+  assert property (@(posedge clk) disable iff (!rst_n) finished |-> total_matches)
+  else $error("parent %0d count %0d differs from its sublists", desc_parent, desc.total);
 
   a_distinct :
-  assert property (@(posedge clk) disable iff (!rst_n) write_back |-> pointers_distinct)
-  else $error("parent %0d holds one sublist twice", desc_wr_addr);
+  assert property (@(posedge clk) disable iff (!rst_n) finished |-> pointers_distinct)
+  else $error("parent %0d holds one sublist twice", desc_parent);
 
   a_write_parent :
-  assert property (@(posedge clk) disable iff (!rst_n) write_back |-> 32'(desc_wr_addr) < PARENTS)
-  else $error("descriptor write to parent %0d", desc_wr_addr);
+  assert property (@(posedge clk) disable iff (!rst_n) finished |-> 32'(desc_parent) < PARENTS)
+  else $error("descriptor of parent %0d", desc_parent);
 
   // --------------------------------------------------------------------------
   // Requests
@@ -423,7 +423,7 @@ module nmt_olist_chk
   else $error("two lanes hold one sublist");
 
   // A sublist is free, or taken and in at most one chain. A freed pointer
-  // is never in a chain written back after its free.
+  // is never in a chain after its free.
   logic [POOL_SIZE-1:0] free_q;
   logic [POOL_SIZE-1:0] owned_q;
   logic [ PARENT_W-1:0] owner_q      [POOL_SIZE];
@@ -435,7 +435,7 @@ module nmt_olist_chk
       if (USED_W'(slot) < desc.used) begin
         if (free_q[desc.slot[slot].ptr] ||
             (owned_q[desc.slot[slot].ptr] &&
-             32'(owner_q[desc.slot[slot].ptr]) != 32'(desc_wr_addr))) begin
+             32'(owner_q[desc.slot[slot].ptr]) != 32'(desc_parent))) begin
           chains_apart = 1'b0;
         end
       end
@@ -454,11 +454,11 @@ module nmt_olist_chk
         free_q[free_ptr]  <= 1'b1;
         owned_q[free_ptr] <= 1'b0;
       end
-      if (write_back) begin
+      if (finished) begin
         for (int unsigned slot = 0; slot < SLOTS; slot++) begin
           if (USED_W'(slot) < desc.used) begin
             owned_q[desc.slot[slot].ptr] <= 1'b1;
-            owner_q[desc.slot[slot].ptr] <= PARENT_W'(desc_wr_addr);
+            owner_q[desc.slot[slot].ptr] <= PARENT_W'(desc_parent);
           end
         end
       end
@@ -474,8 +474,8 @@ module nmt_olist_chk
   else $error("sublist %0d freed twice", free_ptr);
 
   a_chains_apart :
-  assert property (@(posedge clk) disable iff (!rst_n) write_back |-> chains_apart)
-  else $error("parent %0d holds a sublist that is free or in another chain", desc_wr_addr);
+  assert property (@(posedge clk) disable iff (!rst_n) finished |-> chains_apart)
+  else $error("parent %0d holds a sublist that is free or in another chain", desc_parent);
 
   // --------------------------------------------------------------------------
   // Progress
@@ -556,9 +556,9 @@ bind nmt_olist nmt_olist_chk #(
     .finish_total    (wb_desc.total),
     .repair_pending  (wb_repair),
     .walk_active     (walk_active_q),
-    .desc_wr_en      (desc_wr_en),
-    .desc_wr_addr    (desc_wr_addr),
-    .desc_wr_data    (desc_wr_data),
+    .desc_valid      (check_desc_valid),
+    .desc_parent     (check_desc_parent),
+    .desc_data       (check_desc_data),
     .bank_wr_en      (bank_wr_en),
     .bank_wr_addr    (bank_wr_addr),
     .bank_wr_data    (bank_wr_data),

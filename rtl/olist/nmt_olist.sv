@@ -93,8 +93,8 @@ module nmt_olist
 
   logic                       h_ready;
   logic        [    HELD-1:0] held_used_q;
-  logic        [PARENT_W-1:0] held_parent_q [HELD];
-  logic        [FLIGHT_W-1:0] held_count_q  [HELD];
+  logic        [PARENT_W-1:0] held_parent_q  [HELD];
+  logic        [FLIGHT_W-1:0] held_count_q   [HELD];
   logic                       held_any_free;
   held_index_t                held_free;
   logic        [ PARENTS-1:0] busy_q;
@@ -127,6 +127,8 @@ module nmt_olist
   logic                       x_valid;
   logic                       x_ready;
   request_t                   x_req;
+  logic                       x_enter;
+  logic        [PARENT_W-1:0] x_enter_parent;
 
   always_comb begin
     held_any_free = 1'b0;
@@ -398,11 +400,21 @@ module nmt_olist
   assign h_loc = !h_fresh_q ? h_loc_q : h_snoop_q ? h_snoop_ptr_q : loc_rd_data;
 
   // An operation enters D once every older operation on its parent has left
-  // W and any repair that the last one called for has gone ahead of it.
-  assign h_go    = held_active_q[h_req_q.held] == '0 &&
+  // W and any repair that the last one called for has gone ahead of it. It
+  // may enter in the last W cycle of the operation ahead, which updates the
+  // held entry in that cycle, but A does not see that case so that ready
+  // does not wait on the W update.
+  logic h_go_early;
+  logic h_go_last;
+
+  assign h_go_early = held_active_q[h_req_q.held] == '0 &&
       !(wb_valid && wb_repair && wb_held == h_req_q.held) && !repair_valid;
+  assign h_go_last = held_active_q[h_req_q.held] == FLIGHT_W'(1) && last_valid &&
+      last_held == h_req_q.held && !last_repair &&
+      !(wb_valid && wb_repair && wb_held == h_req_q.held) && !repair_valid;
+  assign h_go = h_go_early || h_go_last;
   assign h_leave = h_valid_q && h_go && d_ready;
-  assign h_ready = !h_valid_q || h_leave;
+  assign h_ready = !h_valid_q || (h_go_early && d_ready);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -411,6 +423,8 @@ module nmt_olist
     end else begin
       if (h_ready) begin
         h_valid_q <= a_valid;
+      end else if (h_leave) begin
+        h_valid_q <= 1'b0;
       end
       h_fresh_q <= h_ready && a_valid;
     end
@@ -438,8 +452,18 @@ module nmt_olist
   end
 
   assign repair_take = repair_valid && d_ready;
-  assign d_take = repair_take || h_leave;
-  assign d_req = repair_valid ? repair_req : h_req_q;
+  assign d_take      = repair_take || h_leave;
+  // A location write in the cycle the request leaves H is taken as well.
+  always_comb begin
+    d_req = h_req_q;
+    if (h_hit) begin
+      d_req.loc_known = 1'b1;
+    end
+    if (repair_valid) begin
+      d_req = repair_req;
+    end
+  end
+
 
   // --------------------------------------------------------------------------
   // Held entries
@@ -492,7 +516,7 @@ module nmt_olist
   // --------------------------------------------------------------------------
   // Busy parents and repairs
   // --------------------------------------------------------------------------
-  // A request marks its parent busy until it leaves X, so the next request
+  // A request marks its parent busy until it enters X, so the next request
   // on the parent reaches H as this one finishes W.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -501,8 +525,7 @@ module nmt_olist
       for (int unsigned parent = 0; parent < PARENTS; parent++) begin
         if (a_valid && 32'(a_req.parent) == parent) begin
           busy_q[parent] <= 1'b1;
-        end else if (x_valid && x_ready && x_req.kind != KIND_REPAIR &&
-                     32'(x_req.parent) == parent) begin
+        end else if (x_enter && 32'(x_enter_parent) == parent) begin
           busy_q[parent] <= 1'b0;
         end
       end
@@ -558,7 +581,7 @@ module nmt_olist
       .in_valid (repair_valid || (h_valid_q && h_go)),
       .in_ready (d_ready),
       .in_req   (d_req),
-      .in_loc   (h_loc),
+      .in_loc   (h_hit ? loc_wr_data : h_loc),
       .held_rows(held_rows_q),
       .out_valid(e_valid),
       .out_ready(p_ready),
@@ -567,7 +590,7 @@ module nmt_olist
   );
 
   // --------------------------------------------------------------------------
-  // Stages P, R and L: lanes, row reads and row compares
+  // Stages P and R: lanes, row reads and row compares
   // --------------------------------------------------------------------------
   logic        [     BANKS-1:0]              bank_rd_en;
   logic        [ROW_ADDR_W-1:0]              bank_rd_addr     [  BANKS];
@@ -632,6 +655,8 @@ module nmt_olist
       .bank_rd_addr      (bank_rd_addr),
       .bank_rd_data      (bank_rd_data),
       .row_buffer        (row_buffer),
+      .enter             (x_enter),
+      .enter_parent      (x_enter_parent),
       .out_valid         (x_valid),
       .out_ready         (x_ready),
       .out_req           (x_req),
@@ -807,12 +832,20 @@ module nmt_olist
   // --------------------------------------------------------------------------
   // These feed only the bound checker.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic               progress;
-  logic   [LANES-1:0] x_lane_valid;
-  ptr_t               x_lane_ptr   [LANES];
-  count_t             x_lane_count [LANES];
-  row_t               x_lane_rows  [LANES];
+  logic                     check_desc_valid;
+  logic   [DESC_ADDR_W-1:0] check_desc_parent;
+  desc_t                    check_desc_data;
+  logic                     progress;
+  logic   [      LANES-1:0] x_lane_valid;
+  ptr_t                     x_lane_ptr        [LANES];
+  count_t                   x_lane_count      [LANES];
+  row_t                     x_lane_rows       [LANES];
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // The descriptor of every finished operation, and the walk's writes
+  assign check_desc_valid = walk_active_q || wb_valid;
+  assign check_desc_parent = walk_active_q ? walk_parent_q : DESC_ADDR_W'(wb_parent);
+  assign check_desc_data = walk_active_q ? '0 : wb_desc;
 
   assign progress = a_valid || wb_valid || (bank_rd_en != '0) || (x_valid && x_ready) ||
       !(h_valid_q || e_valid || x_valid || w_valid);

@@ -32,6 +32,8 @@ module nmt_olist_lanes
     bank_rd_addr,
     bank_rd_data,
     row_buffer,
+    enter,
+    enter_parent,
     out_valid,
     out_ready,
     out_req,
@@ -75,7 +77,9 @@ module nmt_olist_lanes
   input row_t bank_rd_data[BANKS];
   output row_t row_buffer[BUFFERS][LANES];
 
-  // Stage L to X
+  // Stage R to X
+  output logic enter;
+  output logic [PARENT_W-1:0] enter_parent;
   output logic out_valid;
   input logic out_ready;
   output request_t out_req;
@@ -345,9 +349,9 @@ module nmt_olist_lanes
   logic        [ TOTAL_W-1:0] r_total_q;
   logic        [  USED_W-1:0] r_used_q;
   slot_index_t                r_push_slot_q;
-  logic                       l_ready;
+  logic                       x_valid_q;
 
-  assign r_ready = !r_valid_q || l_ready;
+  assign r_ready = !r_valid_q || !x_valid_q || out_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -370,38 +374,11 @@ module nmt_olist_lanes
   end
 
   // --------------------------------------------------------------------------
-  // Stage L: row compares per lane
+  // Row compares per lane
   // --------------------------------------------------------------------------
-  logic                       l_valid_q;
-  logic                       x_valid_q;
-  request_t                   l_req_q;
-  lane_t       [   LANES-1:0] l_lanes_q;
-  logic        [BUFFER_W-1:0] l_buffer_q;
-  logic        [ TOTAL_W-1:0] l_total_q;
-  logic        [  USED_W-1:0] l_used_q;
-  slot_index_t                l_push_slot_q;
-
-  assign l_ready = !l_valid_q || !x_valid_q || out_ready;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      l_valid_q <= 1'b0;
-    end else if (l_ready) begin
-      l_valid_q <= r_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (l_ready && r_valid_q) begin
-      l_req_q       <= r_req_q;
-      l_lanes_q     <= r_lanes_q;
-      l_buffer_q    <= r_buffer_q;
-      l_total_q     <= r_total_q;
-      l_used_q      <= r_used_q;
-      l_push_slot_q <= r_push_slot_q;
-    end
-  end
-
+  // A row read in the last P cycle is compared straight from the RAM, and
+  // the rows read before it from the buffer entry.
+  row_t                          lane_rows      [LANES];
   logic [LANES-1:0][ENTRIES-1:0] filled;
   logic [LANES-1:0][ENTRIES-1:0] rank_after;
   logic [LANES-1:0][ENTRIES-1:0] eligible;
@@ -410,16 +387,28 @@ module nmt_olist_lanes
   key_t [LANES-1:0]              lane_min;
   logic [LANES-1:0]              lane_min_valid;
 
+  always_comb begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      lane_rows[lane] = row_buffer[r_buffer_q][lane];
+      for (int unsigned bank = 0; bank < BANKS; bank++) begin
+        if (land_valid_q[bank] && land_buffer_q[bank] == r_buffer_q &&
+            land_lane_q[bank] == LANE_W'(lane)) begin
+          lane_rows[lane] = bank_rd_data[bank];
+        end
+      end
+    end
+  end
+
   for (genvar lane = 0; lane < LANES; lane++) begin : g_compare
     nmt_olist_lane_compare #(
         .ENTRIES(ENTRIES)
     ) u_compare (
-        .row         (row_buffer[l_buffer_q][lane]),
-        .count       (l_lanes_q[lane].valid ? l_lanes_q[lane].count : '0),
-        .rank        (l_req_q.entry.rank),
-        .key         (l_req_q.key),
-        .ext_id      (l_req_q.ext_id),
-        .bound_rank  (l_req_q.bound.rank),
+        .row         (lane_rows[lane]),
+        .count       (r_lanes_q[lane].valid ? r_lanes_q[lane].count : '0),
+        .rank        (r_req_q.entry.rank),
+        .key         (r_req_q.key),
+        .ext_id      (r_req_q.ext_id),
+        .bound_rank  (r_req_q.bound.rank),
         .filled      (filled[lane]),
         .rank_after  (rank_after[lane]),
         .eligible    (eligible[lane]),
@@ -429,17 +418,15 @@ module nmt_olist_lanes
 
     // Smallest key left once the extracted entry is gone
     always_comb begin
-      row_t row;
-      row                  = row_buffer[l_buffer_q][lane];
       lane_min_valid[lane] = 1'b0;
       lane_min[lane]       = '0;
       for (int unsigned i = 0; i < ENTRIES; i++) begin
-        if (filled[lane][i] && !(l_lanes_q[lane].role.extract && id_match[lane][i]) &&
+        if (filled[lane][i] && !(r_lanes_q[lane].role.extract && id_match[lane][i]) &&
             (!lane_min_valid[lane] || key_lt(
-                row[i].key, lane_min[lane]
+                lane_rows[lane][i].key, lane_min[lane]
             ))) begin
           lane_min_valid[lane] = 1'b1;
-          lane_min[lane]       = row[i].key;
+          lane_min[lane]       = lane_rows[lane][i].key;
         end
       end
     end
@@ -448,21 +435,23 @@ module nmt_olist_lanes
   // --------------------------------------------------------------------------
   // Stage X inputs
   // --------------------------------------------------------------------------
-  assign out_valid = x_valid_q;
+  assign out_valid    = x_valid_q;
+  assign enter        = r_valid_q && (out_ready || !x_valid_q) && r_req_q.kind != KIND_REPAIR;
+  assign enter_parent = r_req_q.parent;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       x_valid_q <= 1'b0;
     end else if (out_ready || !x_valid_q) begin
-      x_valid_q <= l_valid_q;
+      x_valid_q <= r_valid_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    if ((out_ready || !x_valid_q) && l_valid_q) begin
-      out_req            <= l_req_q;
-      out_lanes          <= l_lanes_q;
-      out_buffer         <= l_buffer_q;
+    if ((out_ready || !x_valid_q) && r_valid_q) begin
+      out_req            <= r_req_q;
+      out_lanes          <= r_lanes_q;
+      out_buffer         <= r_buffer_q;
       out_filled         <= filled;
       out_rank_after     <= rank_after;
       out_eligible       <= eligible;
@@ -470,9 +459,9 @@ module nmt_olist_lanes
       out_bound_before   <= bound_before;
       out_lane_min       <= lane_min;
       out_lane_min_valid <= lane_min_valid;
-      out_total          <= l_total_q;
-      out_used           <= l_used_q;
-      out_push_slot      <= l_push_slot_q;
+      out_total          <= r_total_q;
+      out_used           <= r_used_q;
+      out_push_slot      <= r_push_slot_q;
     end
   end
 

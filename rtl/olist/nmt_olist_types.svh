@@ -36,7 +36,7 @@ localparam int unsigned BUFFERS = 4;
 localparam int unsigned BUFFER_W = $clog2(BUFFERS);
 
 // Stages from A to W, for the outstanding-request bound of the checker
-localparam int unsigned STAGES = 9;
+localparam int unsigned STAGES = 8;
 
 // --------------------------------------------------------------------------
 // Types

@@ -82,10 +82,10 @@ slot for the block.
 | The same with NOPs in place of the commands | `make rate-top-model-nop` | 0.0256, target 1.0 missed |
 | Decisions per slot, 64 backlogged tenants in class 0, or over classes 0 to 3, engine model | `make test-top-one-per-slot` | 0.0243 in both variants, 9,787 of 10,031 slots without a decision, 5,726 and 5,717 of them explained by the counters, target 1.0 missed |
 | Block grants in a window of coalesced events, 64 flows | `make rate-evt-coalesced` | 122 grants, evt_ready never low |
-| List-engine operations per cycle, one parent, mixed weights | `make rate-olist` | 0.111, target 0.5 missed |
-| List-engine operations per cycle, one parent, clamp-heavy | `make rate-olist` | 0.111, target 0.5 missed |
-| List-engine operations per cycle, 64 parents | `make rate-olist` | 0.844, target 1.0 missed |
-| List-engine operations per cycle, one parent, both decision options | `make rate-olist` | 0.079, target 0.5 missed; perf_replay zero in every stream |
+| List-engine operations per cycle, one parent, mixed weights | `make rate-olist` | 0.166, target 0.5 missed |
+| List-engine operations per cycle, one parent, clamp-heavy | `make rate-olist` | 0.167, target 0.5 missed |
+| List-engine operations per cycle, 64 parents | `make rate-olist` | 0.865, target 1.0 missed |
+| List-engine operations per cycle, one parent, both decision options | `make rate-olist` | 0.111, target 0.5 missed; perf_replay zero in every stream |
 | List-engine and pool proofs at small sizes | `make formal` | Pool conservation unbounded passes; the bounded list proofs (35 and 32 steps) reached their 1,800-second limit at step 29 with no counterexample, undecided, so failed (outside CI) |
 | Line and branch coverage of the RTL, reduced build | `make coverage` | 94.9% of lines, 88.5% of branches, target 90% missed (outside CI) |
 | Reduced flow-list engine after synthesis | `make synth-unit-olist` | Not run on the present engine, target 250,000 cells not measured |
