@@ -247,12 +247,13 @@ runs in make test and is reported there without failing the run.
        perf_replay stays at zero.
    * - test-release-engine-group, test-release-engine-tenant
      - Fail. With the list engine RTL the unit takes only part of a
-       one-group burst (1,024 flows, or 64 tenants, due in one ns) before
-       its due time, because operations on one parent of the list engine
-       do not overlap and take nine cycles each, so the testbench reports
-       the entries it could not offer in time (767 of 1,024 flows and 1 of
-       64 tenants with the present engine) and the releases that follow
-       from them. The same bursts pass
+       one-group burst (1,024 flows due in one ns) before its due time,
+       because operations on one parent of the list engine take six cycles
+       each, so the testbench reports the entries it could not offer in
+       time (653 of 1,024) and the releases that follow from them. The 64
+       tenants of the tenant burst are all taken in time, but from the 17th
+       on their releases come one per six cycles instead of one per two, so
+       31 of 64 are released, late, when the run ends. The same bursts pass
        on the engine model (test-release-group, test-release-tenant) and at
        the top (test-top-release-flows, test-top-release-tenants). The
        releases that are made come in order.
