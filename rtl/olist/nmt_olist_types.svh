@@ -36,7 +36,7 @@ localparam int unsigned BUFFERS = 4;
 localparam int unsigned BUFFER_W = $clog2(BUFFERS);
 
 // Stages from A to W, for the outstanding-request bound of the checker
-localparam int unsigned STAGES = 9;
+localparam int unsigned STAGES = 8;
 
 // --------------------------------------------------------------------------
 // Types
@@ -90,6 +90,7 @@ typedef struct packed {
   logic [PARENT_W-1:0] parent;
   logic [TAG_W-1:0]    tag;
   held_index_t         held;
+  logic                fresh;
   olist_entry_t        entry;
   key_t                key;
   logic                bound_valid;
