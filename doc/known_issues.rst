@@ -380,11 +380,12 @@ runs in make test and is reported there without failing the run.
        that took over 20 minutes to compile at -O2 (about 4 minutes at -O0,
        both under load).
    * - Mutant table
-     - The table holds 46 rows. The rows whose lines are gone left it and
+     - The table holds 45 rows. The rows whose lines are gone left it and
        their ids are retired (the list heads dv/mutants/mutants.tsv). The
        rebuild of the list engine removed the lines of 18 engine rows, and
        m079 to m085 were drawn once, one per file (seed olist-lanes), over
-       the seven new engine files. m017 and m060 are waived as equivalent,
+       the seven new engine files. m080 left the table when the engine's
+       stage L was merged into R. m017 and m060 are waived as equivalent,
        with their reasons in dv/mutants/waivers.tsv (neither has an eqy
        proof), and m021 is proved equivalent by eqy in every make mutants
        run. The rows of nmt_ctl and nmt_sched are checked by top-level

@@ -94,7 +94,7 @@ slot for the block.
 | Tag unit (64 tenants, two ports), slow corner after synthesis | `make synth-unit-vtime` | 205,847 cells, 22,868 flops, +664.2 ps (the unit now has three ports and has not been synthesized since) |
 | Shaper unit (64 tenants, two ports), slow corner after synthesis | `make synth-unit-shaper` | 120,545 cells, 25,904 flops, 32 RAM macros, +778.1 ps |
 | Ready weight unit (4,096 flows, 64 tenants), slow corner after synthesis | `make synth-unit-weight` | 75,173 cells, 6,131 flops, 64 RAM macros, +571.1 ps |
-| Planted faults | `make mutants` | 57 rows; the target fails unless every row is killed by its test, proved equivalent by eqy (m021) or waived (m017, m060) |
+| Planted faults | `make mutants` | 45 rows; the target fails unless every row is killed by its test, proved equivalent by eqy (m021) or waived (m017, m060) |
 
 `make synth` and `make pnr` were last run on a build whose top held only the
 register file and the root (14,682 cells after synthesis, and a routed layout
