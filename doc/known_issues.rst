@@ -21,10 +21,10 @@ runs in make test and is reported there without failing the run.
        release jobs run beside it in an event lane of their own
        (nmt_sched_events.sv), dispatched in the same logical order, with jobs
        on one tenant never overlapping, and refills run in nmt_sched_refill.sv.
-       make rate-top measures 0.0316, 0.0315 and 0.0315 grants per slot in
+       make rate-top measures 0.0341, 0.0339 and 0.0338 grants per slot in
        the uniform, one-tenant and weight-dominant variants with a class-0
        tenant re-keyed by a command every 1,000 cycles, and make
-       rate-top-paced 0.0287, against one grant per slot. make
+       rate-top-paced 0.0300, against one grant per slot. make
        rate-top-model-command and make rate-top-model-nop, the uniform
        variant with the engine model (answers after 16 cycles) in place of
        the list engines, measure 0.0244 and 0.0256, so the rate is set by
@@ -41,8 +41,8 @@ runs in make test and is reported there without failing the run.
        sequencer's wait for the lane has not been split further. The initial
        burst of 4,096 first events of make rate-top lasts until about cycle
        214,500. Coalesced events do not reach the scheduler: make
-       rate-evt-coalesced, where every later event is coalesced, issues 122
-       grants in its window with evt_ready never low. The real-time paths
+       rate-evt-coalesced, where every later event is coalesced, issues 339
+       grants in its window with evt_ready low in 324 cycles. The real-time paths
        that replace the sequencer are designed in the Normanton-TM Scheduler
        Design and not built. Its section 13 lists what they need from the
        list engine, the tag unit, the shaper, the flow table and the release
@@ -53,7 +53,7 @@ runs in make test and is reported there without failing the run.
        driven by the sequencer as the Normanton-TM Scheduler Design, section
        14.4, gives them, counting decision slots rather than held cycles.
        Slots in which the decision before is still in hand are in none of
-       them, so test-top-one-per-slot finds about 4,080 of its 9,785 empty
+       them, so test-top-one-per-slot finds 4,061 of its 9,787 empty
        slots unexplained. CNT_HAZARD_STALLS counts
        the flow and tenant lists once a cycle and not the release list, whose
        interface has no hazard-stall output, while CNT_BANK_STALLS adds the
@@ -290,6 +290,17 @@ runs in make test and is reported there without failing the run.
        full one does not borrow in its own pass. A repair operation on the
        parent follows it (section 7.1 of the list engine specification),
        which costs the parent one more pass through the pipeline.
+   * - Descriptor write-back sequence not tested
+     - A PUSH_DEQ, a plain PUSH and a second PUSH_DEQ on one parent, each
+       accepted in the cycle in which the one ahead writes its descriptor,
+       answered the same tenant twice on an earlier build of the engine that
+       read descriptor writes through a bypass, so the first removal was
+       lost. The sequence came from the scheduler paths under development
+       driving the tenant list. The present engine holds the descriptor of
+       a parent with operations in flight in flops and has no such bypass,
+       which was read in the RTL but not run. No directed unit test of the
+       sequence exists, and no checker assertion holds that an id answered
+       by a removal is gone from its parent after it.
    * - List engine timing and size
      - Not timed and not synthesized. The two smallest minimum keys of D,
        the smallest key of each lane in R, the minimum key of each edited
