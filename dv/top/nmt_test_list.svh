@@ -13,6 +13,8 @@
 `include "nmt_test_list_commands.svh"
 `include "nmt_test_list_pipeline.svh"
 `include "nmt_test_list_realtime.svh"
+`include "nmt_test_list_effects.svh"
+`include "nmt_test_list_events.svh"
 
 function automatic nmt_test_base nmt_test_create(string name, nmt_tb_env env);
   nmt_test_regs       regs;
@@ -53,6 +55,8 @@ function automatic nmt_test_base nmt_test_create(string name, nmt_tb_env env);
       if (scenario == null) scenario = nmt_test_create_pacing(name, env);
       if (scenario == null) scenario = nmt_test_create_pipeline(name, env);
       if (scenario == null) scenario = nmt_test_create_realtime(name, env);
+      if (scenario == null) scenario = nmt_test_create_effects(name, env);
+      if (scenario == null) scenario = nmt_test_create_events(name, env);
       return (scenario != null) ? scenario : nmt_test_create_commands(name, env);
     end
   endcase
