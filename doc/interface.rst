@@ -553,10 +553,11 @@ CMD_SET_FLOW_WEIGHT   The flow's tenant
 CMD_SET_TENANT_WEIGHT The tenant's class
 ===================== =========================================================
 
-A move adds the flow's weight to the new tenant for this check. A free flow
-has no weight, so the check adds nothing, and a move of a free flow completes
-with CMD_ERR_IDLE. A flow whose removal is pending is handled in the same way
-and completes with CMD_ERR_NOT_READY.
+A move adds the flow's weight to the new tenant for this check. A command
+that cannot change its flow adds nothing to the check. An add of a flow that
+is not free, and a move or set flow weight of a flow that is free or whose
+removal is pending, pass the sigma rule, and their status is given by the
+checks that follow CMD_ERR_SIGMA in the table.
 
 A write of CLASS_SIGMA (section 4.6) that would break the rule for that class
 returns SLVERR and leaves the register as it was.

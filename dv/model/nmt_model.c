@@ -1033,8 +1033,10 @@ static int command_check(const uint32_t *a, uint32_t op) {
   if ((op == NMT_CMD_SET_FLOW_WEIGHT || op == NMT_CMD_SET_TENANT_WEIGHT) && !weight_ok(a[1]))
     return NMT_CMD_ERR_WEIGHT;
 
-  /* Sigma rule on the state the command would leave. A command on a free
-   * flow, or on one whose removal is pending, changes no weight sum. */
+  /* Sigma rule on the state the command would leave. A command that cannot
+   * change its flow (an add of a flow that is not free, or a move or reweight
+   * of a free flow or one whose removal is pending) changes no weight sum and
+   * passes, so the later checks decide its status. */
   switch (op) {
     case NMT_CMD_CFG_TENANT: {
       mtenant_t *t = &model.tenant[tenant];
