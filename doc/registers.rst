@@ -287,7 +287,7 @@ included in the value read from cycle t + 2 on.
 =================== =========================================================
 Register            Counts
 =================== =========================================================
-CNT_GRANTS          Decisions, one per grant
+CNT_GRANTS          Grants
 CNT_REPLAYS         List replays, over every list engine
 CNT_BANK_STALLS     Cycles lost to RAM bank conflicts, over every list engine
 CNT_DROPPED         Events dropped with an error (ERR_EVT_FLOW, ERR_EVT_LEN,
@@ -302,3 +302,7 @@ CNT_PENDING_FULL    Decision slots given to a plain PUSH because a class
 CNT_BYTES           Granted bytes of class c, at 0x220 + 4 x c
 CNT_COMMAND_SLOTS   Decision slots taken by a command
 =================== =========================================================
+
+CNT_GRANTS and CNT_BYTES count a grant in the cycle it enters the grant FIFO,
+which lies between its decision cycle and the cycle before ``gnt_valid``
+first presents it.
