@@ -512,8 +512,10 @@ CMD_ERR_FLOW_ID       2    The flow id is at or above ``NUM_FLOWS``.
 CMD_ERR_TENANT_ID     3    The tenant id is at or above ``NUM_TENANTS``, or
                            the tenant of an add, move, set tenant weight, set
                            tenant rate or flush is unconfigured, or the
-                           tenant of an add or move already holds 1,024
-                           flows.
+                           tenant of an add, or of a move to another tenant,
+                           already holds 1,024 flows. A move of a flow that
+                           is free or whose removal is pending counts as a
+                           move to another tenant.
 CMD_ERR_CLASS         4    The class argument is above 7.
 CMD_ERR_WEIGHT        5    An inverse weight is zero, or 9,216 x w^-1 exceeds
                            2^22 key units (w^-1 above 29,826,161 in raw
@@ -1189,7 +1191,8 @@ cycles.
    * - Configure tenant and add flow to it
      - In queue order. The add is checked against the sigma and state after
        the configure.
-   * - Add or move into a tenant that holds 1,024 flows
+   * - Add, or move from another tenant, into a tenant that holds 1,024
+       flows
      - CMD_ERR_TENANT_ID. A flow whose removal or move out of the tenant has
        taken effect no longer counts, even while it is still in service or
        waiting.
