@@ -418,7 +418,11 @@ same cycle. A write takes effect in the cycle in which ``s_axil_bvalid`` rises
 for it, and no write takes effect while an earlier write response waits to be
 accepted. A read returns the register value of the cycle after its address
 transfer, and ``s_axil_arready`` stays low from that transfer until its data
-has been accepted. Reads and writes proceed independently. When a read
+has been accepted. ``s_axil_rvalid`` rises two cycles after the read address
+transfer. ``s_axil_bvalid`` rises two cycles after the latest of the write
+address transfer, the write data transfer and the acceptance of the previous
+write response, later for CLASS_SIGMA by the check of section 4.6. Reads and
+writes proceed independently. When a read
 returns the value of the cycle in which a write to the same register takes
 effect, it returns the new value. The ready outputs may be low in any cycle,
 and the master must not rely on their pattern.
