@@ -258,10 +258,14 @@ CLASS_SIGMA     31:0    0x01000000   Sigma of the class, UQ8.24 (1.0 at reset)
 =============== ======= ============ ===================================================
 
 A write to CLASS_SIGMA is checked against the sigma rule of section 5.3, with
-the class weight sum at the time the write arrives and the value that the
+the class weight sum of the first cycle in which its address and data are both
+held and no earlier write response waits, and the value that the
 write would leave after its byte strobes. A write that would break the rule
 returns SLVERR and leaves the register as it was. The check delays the
-write response by 6 cycles.
+write response by 6 cycles. Software must write CLASS_SIGMA only while
+STATUS.CMD_BUSY reads zero, because a configure tenant or set tenant weight
+command of the class that is already in flight is checked against the old
+sigma, and the write against the weight sum before that command.
 
 The fields of CLASS_STATUS are given in the following table.
 
