@@ -54,7 +54,7 @@ leaves the list engine outside, also carries the engine's request and answer
 signals. `nmt_ctl_flat` is only linted, and the command unit's behaviour is
 defined only through `nmt_top`, by the block specification. The list engine
 and the release list have specifications of their own, and the ready weight
-unit is described in `doc/scheduler_units.rst`.
+unit is described in Normanton-TM Tag, Shaper and Flow-Table Units, section 8.
 
 ## Features
 
