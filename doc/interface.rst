@@ -683,8 +683,10 @@ The tenant commands act as shown in the following table.
    * - Configure, configured tenant
      - The new parameters replace the old. A change of class rebases the
        tenant into the new class (section 6.12) and moves a listed tenant to
-       the new class list. The token bucket is first filled to E at the old
-       rate and then capped at the new burst.
+       the new class list. A listed tenant keeps its tags and uses the new
+       inverse weight from its next keying, and a change of class tags it at
+       E with the new inverse weight. The token bucket is first filled to E
+       at the old rate and then capped at the new burst.
    * - Set tenant weight
      - A listed tenant gets F_t = S_t + L x w_t^-1 with the new inverse weight
        and is re-keyed. An inactive or waiting tenant keeps its tags, and the
