@@ -633,14 +633,15 @@ and a flow id that is free can be added again at once.
 An ungranted committed head is withdrawn as follows. The flow leaves the head.
 The tenant then chooses its next head at E by the choice of section 6.5 with
 V = V_t, without deferral, without a refill delay and without a charge to V_t
-or the token bucket, and the tenant's rank is recomputed as F_t = S_t + L x
+or the token bucket. A listed tenant's rank is recomputed as F_t = S_t + L x
 w_t^-1 from the new head. The head chosen by a refill counts as the committed
 head from the refill's start, so a withdrawal during a refill replaces it and
 the refill's outcome uses the new head. A listed tenant is listed again with the new tags, and a listed tenant with no
 flow left in its list goes inactive and leaves its class list at once. A
 waiting tenant stays waiting, with the new head or, when no flow is left, with
-none, and keeps its place in the release list. Its release then makes it
-inactive if it still has no head (section 6.11). Withdrawal needs no grant, so
+none. It keeps its tags and its place in the release list, and its release
+tags it when it has a head then and makes it inactive when it has none
+(section 6.11). Withdrawal needs no grant, so
 remove, move and flush take effect on a committed head that cannot be granted
 because its class is paused or disabled or its tenant waits for tokens.
 
