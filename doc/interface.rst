@@ -979,6 +979,10 @@ are still negative. A released tenant is listed without a further check of
 its tokens, which are not negative at its release time. A tenant that is not
 shaped does not wait.
 
+The bucket of a tenant that is not shaped is filled at rate zero and charged
+at each grant like any other, and its tokens wrap at their width, so a rate
+set later starts from the tokens then held.
+
 6.10 Class shaping and bytes in flight
 --------------------------------------
 
