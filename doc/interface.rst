@@ -994,7 +994,9 @@ tokens are kept and filled whether shaping is on or off. The class bytes in
 flight start at zero.
 
 A decision of class c issued in cycle d charges its length L to the class
-tokens and adds L to the class bytes in flight in cycle d + N_VIS. A
+tokens and adds L to the class bytes in flight in cycle d + N_VIS. In each
+cycle the gain is added and capped at B_c before a charge landing in that
+cycle is subtracted. A
 completion of class c visible in cycle v subtracts its bytes in cycle v, after
 any charge landing in the same cycle, and clamps at zero with ERR_CPL_UNDERFLOW.
 Bytes in flight saturate at 2^24 - 1. Because the charges land N_VIS cycles
