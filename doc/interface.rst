@@ -514,9 +514,9 @@ The formats of the arguments are given in section 6.1.
 
 A command is checked in the order of the following table, and the first check
 that fails gives the status. A command that passes every check has status
-CMD_OK. Every status other than CMD_OK also sets ERR_CMD_REFUSED and counts
-the command in CNT_REFUSED, both in its effect cycle, with the register timing
-of sections 4.4 and 4.7.
+CMD_OK. Every status other than CMD_OK is an error of the command's effect
+cycle, which sets ERR_CMD_REFUSED and counts the command in CNT_REFUSED with
+the timing of sections 4.4 and 4.7.
 
 ===================== ==== ===================================================
 Status                Code Check that fails
