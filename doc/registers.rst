@@ -137,8 +137,8 @@ high. An error in the cycle in which a clear of its bit takes effect leaves
 the bit set.
 
 ERR_CMD_OVERFLOW is set by a doorbell write that finds the command queue full
-(section 4.5). ERR_STARVATION is set whenever the alarm of any class rises
-(section 4.6).
+(section 4.5). ERR_STARVATION is set whenever the alarm of any class rises,
+in the same cycle as the ALARM bit of that class (section 4.6).
 
 IRQ_ENABLE holds one enable bit per error bit, in bits 6:0. ``irq`` follows
 the error bits that are set and enabled as given in section 9.4.
