@@ -1308,9 +1308,10 @@ alarm). The counter counts the cycles in which the class may take part
 (section 6.2) and no decision of the class is issued. It returns to zero at
 each decision of the class and in each cycle in which the class may not take
 part. When it reaches the limit, CLASS_STATUS.ALARM of the class and
-ERR_STARVATION are set. Section 4.6 gives how the alarm bit reads and clears.
-The
-alarm is the starvation check of Fast, Scalable, and Programmable Packet
+ERR_STARVATION are set. A limit that is at or below the count when it becomes
+visible (section 7.1) raises no alarm until the count has returned to zero and
+reaches the limit again. Section 4.6 gives how the alarm bit reads and clears.
+The alarm is the starvation check of Fast, Scalable, and Programmable Packet
 Scheduler in Hardware, section 4.4, applied per class.
 
 9.3 Counters
