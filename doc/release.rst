@@ -176,7 +176,9 @@ entry that is already due.
 ----------------------------
 
 Reset empties the list, the group buffers, the queues and the release
-schedule, and sets the list time to cycle zero. ``rel_valid`` and
+schedule, and sets the list time to cycle zero with time base zero, so after
+reset the client's ``front_time`` starts at zero, as the block's time base
+does. ``rel_valid`` and
 ``push_ready`` are low from the first cycle of reset. ``init_done`` rises when the engine's initialization walk has ended,
 and a push offered in that cycle or later is accepted normally.
 
