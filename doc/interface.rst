@@ -1334,5 +1334,4 @@ tests report them but do not compare them with the model.
 ``irq`` is registered. In each cycle it is high when, in the cycle before, an
 error status bit was set together with its bit in IRQ_ENABLE (section 4.4).
 It therefore rises one cycle after the first such bit
-
 is set and falls one cycle after the last one is cleared.
