@@ -371,12 +371,12 @@ class disable, remove, move, flush). Only reset discards it.
 
 No bound is given on the number of cycles from a decision cycle to the
 grant's entry into the grant FIFO. The grant enters the FIFO only after the
-tenant list has answered the decision and the scheduler has finished the job
-it holds at that time. Such a job can be the listing of a tenant of another
-class or its push into the release list, which waits for room in the class
-pending set or in the release list, so the delay depends on load. A testbench
-therefore cannot conclude from the grants seen up to a cycle that every
-earlier decision has been seen.
+tenant list has answered the decision and the scheduler has finished the work
+in hand at that time, for example a refill outcome or a release of a tenant of
+another class, which can wait for room in the class pending set or in the
+release list. The delay therefore depends on load, and a testbench cannot
+conclude from the grants seen up to a cycle that every earlier decision has
+been seen.
 
 Because the time base advances by at least 1 ns per cycle (section 6.1), no
 two cycles have the same ``gnt_time``, and the testbench recovers the decision
