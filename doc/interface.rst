@@ -623,7 +623,8 @@ Waiting          Removal pending,    Tenant becomes t'   New w^-1 used at    Rel
                  release             its release                             next grant
 ================ =================== =================== =================== ===================
 
-A move to the flow's own tenant completes with CMD_OK and changes nothing.
+A move to the flow's own tenant completes with CMD_OK and changes nothing,
+unless the flow's removal is pending (section 5.3).
 A flow "placed" in its new tenant is handled as a ready flow of that tenant
 (section 6.7), so it becomes the committed head of an inactive tenant. A moved
 flow's weight moves from one weight sum to the other at E, in every state. A
