@@ -47,14 +47,15 @@ and every missed target.
 | nmt_ready_weight | Built with unit tests, not in the top: tenant ready weight and a pipelined reciprocal for sigma_t, ahead of the rule that uses it |
 | nmt_ram_1r1w, nmt_fifo, nmt_sync | Built, unit tests |
 
-The flat-port tops `nmt_olist_flat`, `nmt_release_flat`, `nmt_ready_weight_flat`
-and `nmt_ctl_flat` are lint and synthesis wrappers with no behaviour of their
-own. Their ports carry the signals of the unit's interfaces, and
-`nmt_release_flat`, which leaves the list engine outside, also carries the
-engine's request and answer signals. `nmt_ctl_flat` is only linted, and the command unit's behaviour is
-defined only through `nmt_top`, by the block specification. The list engine
-and the release list have specifications of their own, and the ready weight
-unit is described in Normanton-TM Tag, Shaper and Flow-Table Units, section 8.
+The flat-port tops `nmt_olist_flat`, `nmt_release_flat`,
+`nmt_ready_weight_flat` and `nmt_ctl_flat` are lint and synthesis wrappers with
+no behaviour of their own. Their ports carry the signals of the unit's
+interfaces, and `nmt_release_flat`, which leaves the list engine outside, also
+carries the engine's request and answer signals. `nmt_ctl_flat` is only linted,
+and the command unit's behaviour is defined only through `nmt_top`, by the
+block specification. The list engine and the release list have specifications
+of their own, and the ready weight unit is described in Normanton-TM Tag,
+Shaper and Flow-Table Units, section 8.
 
 ## Features
 
