@@ -569,8 +569,8 @@ CMD_SET_FLOW_WEIGHT   The flow's tenant
 CMD_SET_TENANT_WEIGHT The tenant's class
 ===================== =========================================================
 
-A move adds the flow's weight to the new tenant for this check. A command
-that cannot change its flow adds nothing to the check. An add of a flow that
+A move to another tenant adds the flow's weight to the new tenant for this
+check. A command that cannot change its flow adds nothing to the check. An add of a flow that
 is not free, and a move or set flow weight of a flow that is free or whose
 removal is pending, pass the sigma rule, and their status is given by the
 checks that follow CMD_ERR_SIGMA in the table.
