@@ -369,6 +369,15 @@ FIFO is full. ``gnt_valid`` stays high until the transfer, and a grant in the
 FIFO is delivered whatever happens to its flow, tenant or class later (pause,
 class disable, remove, move, flush). Only reset discards it.
 
+No bound is given on the number of cycles from a decision cycle to the
+grant's entry into the grant FIFO. The grant enters the FIFO only after the
+tenant list has answered the decision and the scheduler has finished the work
+in hand at that time, for example a refill outcome or a release of a tenant of
+another class, which can wait for room in the class pending set or in the
+release list. The delay therefore depends on load, and a testbench cannot
+conclude from the grants seen up to a cycle that every earlier decision has
+been seen.
+
 Because the time base advances by at least 1 ns per cycle (section 6.1), no
 two cycles have the same ``gnt_time``, and the testbench recovers the decision
 cycle of every grant from ``gnt_time``.
@@ -409,7 +418,11 @@ same cycle. A write takes effect in the cycle in which ``s_axil_bvalid`` rises
 for it, and no write takes effect while an earlier write response waits to be
 accepted. A read returns the register value of the cycle after its address
 transfer, and ``s_axil_arready`` stays low from that transfer until its data
-has been accepted. Reads and writes proceed independently. When a read
+has been accepted. ``s_axil_rvalid`` rises two cycles after the read address
+transfer. ``s_axil_bvalid`` rises two cycles after the latest of the write
+address transfer, the write data transfer and the acceptance of the previous
+write response, later for CLASS_SIGMA by the check of section 4.6. Reads and
+writes proceed independently. When a read
 returns the value of the cycle in which a write to the same register takes
 effect, it returns the new value. The ready outputs may be low in any cycle,
 and the master must not rely on their pattern.
@@ -501,8 +514,9 @@ The formats of the arguments are given in section 6.1.
 
 A command is checked in the order of the following table, and the first check
 that fails gives the status. A command that passes every check has status
-CMD_OK. Every status other than CMD_OK also sets ERR_CMD_REFUSED and counts
-the command as refused.
+CMD_OK. Every status other than CMD_OK is an error of the command's effect
+cycle, which sets ERR_CMD_REFUSED and counts the command in CNT_REFUSED with
+the timing of sections 4.4 and 4.7.
 
 ===================== ==== ===================================================
 Status                Code Check that fails
@@ -512,8 +526,10 @@ CMD_ERR_FLOW_ID       2    The flow id is at or above ``NUM_FLOWS``.
 CMD_ERR_TENANT_ID     3    The tenant id is at or above ``NUM_TENANTS``, or
                            the tenant of an add, move, set tenant weight, set
                            tenant rate or flush is unconfigured, or the
-                           tenant of an add or move already holds 1,024
-                           flows.
+                           tenant of an add, or of a move to another tenant,
+                           already holds 1,024 flows. A move of a flow that
+                           is free or whose removal is pending counts as a
+                           move to another tenant.
 CMD_ERR_CLASS         4    The class argument is above 7.
 CMD_ERR_WEIGHT        5    An inverse weight is zero, or 9,216 x w^-1 exceeds
                            2^22 key units (w^-1 above 29,826,161 in raw
@@ -553,10 +569,11 @@ CMD_SET_FLOW_WEIGHT   The flow's tenant
 CMD_SET_TENANT_WEIGHT The tenant's class
 ===================== =========================================================
 
-A move adds the flow's weight to the new tenant for this check. A free flow
-has no weight, so the check adds nothing, and a move of a free flow completes
-with CMD_ERR_IDLE. A flow whose removal is pending is handled in the same way
-and completes with CMD_ERR_NOT_READY.
+A move to another tenant adds the flow's weight to the new tenant for this
+check. A command that cannot change its flow adds nothing to the check. An add of a flow that
+is not free, and a move or set flow weight of a flow that is free or whose
+removal is pending, pass the sigma rule, and their status is given by the
+checks that follow CMD_ERR_SIGMA in the table.
 
 A write of CLASS_SIGMA (section 4.6) that would break the rule for that class
 returns SLVERR and leaves the register as it was.
@@ -606,7 +623,8 @@ Waiting          Removal pending,    Tenant becomes t'   New w^-1 used at    Rel
                  release             its release                             next grant
 ================ =================== =================== =================== ===================
 
-A move to the flow's own tenant completes with CMD_OK and changes nothing.
+A move to the flow's own tenant completes with CMD_OK and changes nothing,
+unless the flow's removal is pending (section 5.3).
 A flow "placed" in its new tenant is handled as a ready flow of that tenant
 (section 6.7), so it becomes the committed head of an inactive tenant. A moved
 flow's weight moves from one weight sum to the other at E, in every state. A
@@ -617,14 +635,15 @@ and a flow id that is free can be added again at once.
 An ungranted committed head is withdrawn as follows. The flow leaves the head.
 The tenant then chooses its next head at E by the choice of section 6.5 with
 V = V_t, without deferral, without a refill delay and without a charge to V_t
-or the token bucket, and the tenant's rank is recomputed as F_t = S_t + L x
+or the token bucket. A listed tenant's rank is recomputed as F_t = S_t + L x
 w_t^-1 from the new head. The head chosen by a refill counts as the committed
 head from the refill's start, so a withdrawal during a refill replaces it and
 the refill's outcome uses the new head. A listed tenant is listed again with the new tags, and a listed tenant with no
 flow left in its list goes inactive and leaves its class list at once. A
 waiting tenant stays waiting, with the new head or, when no flow is left, with
-none, and keeps its place in the release list. Its release then makes it
-inactive if it still has no head (section 6.11). Withdrawal needs no grant, so
+none. It keeps its tags and its place in the release list, and its release
+tags it when it has a head then and makes it inactive when it has none
+(section 6.11). Withdrawal needs no grant, so
 remove, move and flush take effect on a committed head that cannot be granted
 because its class is paused or disabled or its tenant waits for tokens.
 
@@ -667,8 +686,10 @@ The tenant commands act as shown in the following table.
    * - Configure, configured tenant
      - The new parameters replace the old. A change of class rebases the
        tenant into the new class (section 6.12) and moves a listed tenant to
-       the new class list. The token bucket is first filled to E at the old
-       rate and then capped at the new burst.
+       the new class list. A listed tenant keeps its tags and uses the new
+       inverse weight from its next keying, and a change of class tags it at
+       E with the new inverse weight. The token bucket is first filled to E
+       at the old rate and then capped at the new burst.
    * - Set tenant weight
      - A listed tenant gets F_t = S_t + L x w_t^-1 with the new inverse weight
        and is re-keyed. An inactive or waiting tenant keeps its tags, and the
@@ -960,6 +981,10 @@ are still negative. A released tenant is listed without a further check of
 its tokens, which are not negative at its release time. A tenant that is not
 shaped does not wait.
 
+The bucket of a tenant that is not shaped is filled at rate zero and charged
+at each grant like any other, and its tokens wrap at their width, so a rate
+set later starts from the tokens then held.
+
 6.10 Class shaping and bytes in flight
 --------------------------------------
 
@@ -971,7 +996,9 @@ tokens are kept and filled whether shaping is on or off. The class bytes in
 flight start at zero.
 
 A decision of class c issued in cycle d charges its length L to the class
-tokens and adds L to the class bytes in flight in cycle d + N_VIS. A
+tokens and adds L to the class bytes in flight in cycle d + N_VIS. In each
+cycle the gain is added and capped at B_c before a charge landing in that
+cycle is subtracted. A
 completion of class c visible in cycle v subtracts its bytes in cycle v, after
 any charge landing in the same cycle, and clamps at zero with ERR_CPL_UNDERFLOW.
 Bytes in flight saturate at 2^24 - 1. Because the charges land N_VIS cycles
@@ -1188,7 +1215,8 @@ cycles.
    * - Configure tenant and add flow to it
      - In queue order. The add is checked against the sigma and state after
        the configure.
-   * - Add or move into a tenant that holds 1,024 flows
+   * - Add, or move from another tenant, into a tenant that holds 1,024
+       flows
      - CMD_ERR_TENANT_ID. A flow whose removal or move out of the tenant has
        taken effect no longer counts, even while it is still in service or
        waiting.
@@ -1281,9 +1309,10 @@ alarm). The counter counts the cycles in which the class may take part
 (section 6.2) and no decision of the class is issued. It returns to zero at
 each decision of the class and in each cycle in which the class may not take
 part. When it reaches the limit, CLASS_STATUS.ALARM of the class and
-ERR_STARVATION are set. Section 4.6 gives how the alarm bit reads and clears.
-The
-alarm is the starvation check of Fast, Scalable, and Programmable Packet
+ERR_STARVATION are set. A limit that is at or below the count when it becomes
+visible (section 7.1) raises no alarm until the count has returned to zero and
+reaches the limit again. Section 4.6 gives how the alarm bit reads and clears.
+The alarm is the starvation check of Fast, Scalable, and Programmable Packet
 Scheduler in Hardware, section 4.4, applied per class.
 
 9.3 Counters
@@ -1306,5 +1335,4 @@ tests report them but do not compare them with the model.
 ``irq`` is registered. In each cycle it is high when, in the cycle before, an
 error status bit was set together with its bit in IRQ_ENABLE (section 4.4).
 It therefore rises one cycle after the first such bit
-
 is set and falls one cycle after the last one is cleared.

@@ -137,8 +137,8 @@ high. An error in the cycle in which a clear of its bit takes effect leaves
 the bit set.
 
 ERR_CMD_OVERFLOW is set by a doorbell write that finds the command queue full
-(section 4.5). ERR_STARVATION is set whenever the alarm of any class rises
-(section 4.6).
+(section 4.5). ERR_STARVATION is set whenever the alarm of any class rises,
+in the same cycle as the ALARM bit of that class (section 4.6).
 
 IRQ_ENABLE holds one enable bit per error bit, in bits 6:0. ``irq`` follows
 the error bits that are set and enabled as given in section 9.4.
@@ -258,10 +258,14 @@ CLASS_SIGMA     31:0    0x01000000   Sigma of the class, UQ8.24 (1.0 at reset)
 =============== ======= ============ ===================================================
 
 A write to CLASS_SIGMA is checked against the sigma rule of section 5.3, with
-the class weight sum at the time the write arrives and the value that the
+the class weight sum of the first cycle in which its address and data are both
+held and no earlier write response waits, and the value that the
 write would leave after its byte strobes. A write that would break the rule
 returns SLVERR and leaves the register as it was. The check delays the
-write response by 6 cycles.
+write response by 6 cycles. Software must write CLASS_SIGMA only while
+STATUS.CMD_BUSY reads zero, because a configure tenant or set tenant weight
+command of the class that is already in flight is checked against the old
+sigma, and the write against the weight sum before that command.
 
 The fields of CLASS_STATUS are given in the following table.
 
@@ -287,7 +291,7 @@ included in the value read from cycle t + 2 on.
 =================== =========================================================
 Register            Counts
 =================== =========================================================
-CNT_GRANTS          Decisions, one per grant
+CNT_GRANTS          Grants
 CNT_REPLAYS         List replays, over every list engine
 CNT_BANK_STALLS     Cycles lost to RAM bank conflicts, over every list engine
 CNT_DROPPED         Events dropped with an error (ERR_EVT_FLOW, ERR_EVT_LEN,
@@ -302,3 +306,7 @@ CNT_PENDING_FULL    Decision slots given to a plain PUSH because a class
 CNT_BYTES           Granted bytes of class c, at 0x220 + 4 x c
 CNT_COMMAND_SLOTS   Decision slots taken by a command
 =================== =========================================================
+
+CNT_GRANTS and CNT_BYTES count a grant in the cycle it enters the grant FIFO,
+which lies between its decision cycle and the cycle before ``gnt_valid``
+first presents it.
