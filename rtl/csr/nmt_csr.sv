@@ -236,7 +236,8 @@ module nmt_csr
   // Class sigma check
   // --------------------------------------------------------------------------
   // A class sigma write waits in the front end until the rule has been
-  // checked against the class weight sum sampled when the write arrived.
+  // checked against the class weight sum of the first cycle that holds both
+  // its address and its data.
   logic   sigma_write;
   logic   sigma_busy;
   logic   sigma_start;
