@@ -72,25 +72,29 @@ module nmt_evt
   nmt_evt_classify #(
       .NUM_FLOWS(NUM_FLOWS)
   ) u_classify (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .walk_done    (walk_done),
-      .accept       (event_accept),
-      .accept_event (event_in),
-      .command_valid(ctl.apply_valid && !ctl.apply_hold),
-      .command_op   (ctl.apply_op),
-      .command_flow (ctl.apply_flow),
-      .free_valid   (ctl.note_valid && ctl.note_ready && ctl.note_free),
-      .free_flow    (ctl.note_flow),
-      .grant_valid  (sched.grant_push),
-      .grant_flow   (sched.grant.flow),
-      .now          (sched.now),
-      .time_now     (time_now),
-      .due_valid    (event_due),
-      .job_arriving (sched.event_arriving),
-      .job_push     (job_push),
-      .job          (job_in),
-      .error_event  (event_errors)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .walk_done     (walk_done),
+      .accept        (event_accept),
+      .accept_event  (event_in),
+      .command_valid (ctl.apply_valid && !ctl.apply_hold),
+      .command_op    (ctl.apply_op),
+      .command_flow  (ctl.apply_flow),
+      .command_tenant(ctl.apply_tenant_new),
+      .command_paced (ctl.apply_pace_inv_rate != '0),
+      .grant_valid   (sched.grant_push),
+      .grant_flow    (sched.grant.flow),
+      .note_valid    (ctl.note_valid && ctl.note_ready),
+      .note_flow     (ctl.note_flow),
+      .note_free     (ctl.note_free),
+      .flush_busy    (ctl.flush_busy),
+      .now           (sched.now),
+      .time_now      (time_now),
+      .due_valid     (event_due),
+      .job_arriving  (sched.event_arriving),
+      .job_push      (job_push),
+      .job           (job_in),
+      .error_event   (event_errors)
   );
 
   assign error_event   = event_errors;

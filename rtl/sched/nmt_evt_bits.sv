@@ -6,6 +6,7 @@ module nmt_evt_bits
 #(
     parameter int unsigned NUM_FLOWS  = FLOWS,
     parameter bit          TOGGLE     = 1'b0,
+    parameter bit          LATE_VALUE = 1'b0,
     parameter int unsigned ROW_W      = 64,
     parameter int unsigned ROWS       = NUM_FLOWS / ROW_W,
     parameter int unsigned ROW_ADDR_W = $clog2(ROWS)
@@ -17,10 +18,12 @@ module nmt_evt_bits
     input logic                  walking,
     input logic [ROW_ADDR_W-1:0] walk_row,
 
-    // Update, written one cycle later
+    // Update, written one cycle later. With LATE_VALUE the value is taken
+    // in that later cycle.
     input logic     update_valid,
     input flow_id_t update_flow,
     input logic     update_value,
+    input logic     update_late_value,
 
     // Row read, data in the next cycle
     input  logic                  rd_en,
@@ -77,6 +80,8 @@ module nmt_evt_bits
     new_word = base_word;
     if (TOGGLE) begin
       new_word[update_column] = !base_word[update_column];
+    end else if (LATE_VALUE) begin
+      new_word[update_column] = update_late_value;
     end else begin
       new_word[update_column] = update_value_q;
     end
