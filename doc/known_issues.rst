@@ -187,17 +187,26 @@ runs in make test and is reported there without failing the run.
        where the specification counts the flow as in service from the
        decision. Only a queue manager that sends the post-grant event before
        the grant transfer, against specification section 3.2, can do this.
-       Not tested.
+       Not tested. For the same reason a flow removed or flushed in that
+       time reads as free rather than removal-pending until the push, so an
+       unflagged event for it is dropped with ERR_EVT_FLOW instead of being
+       coalesced. This needs a command effect within about 24 cycles after
+       the flow's decision. Not tested.
    * - Event table and commands
-     - The event checks learn that a flow became free when the sequencer
+     - The command unit learns that a flow became free when the sequencer
        applies the remove or flush, and for a pending removal at its
        post-grant event or release. Under load this can be well after the
-       logical cycle, so an event or command on that flow in between sees
-       it as still added or pending. An event of a waiting flow whose
-       removal is pending is dropped with ERR_EVT_FLOW, where the
-       specification coalesces an unflagged event and gives
-       ERR_EVT_UNEXPECTED for a post-grant one. A flushed flow is seen as
-       removed only when the walk reaches it.
+       logical cycle, so a command on that flow in between sees it as still
+       added or pending. The event checks take a remove or flush at its
+       effect cycle and the end of a pending removal at the post-grant
+       event, but only the sequencer knows whether a flow waits in the
+       release list. A paced flow that is listed or committed head when it
+       is removed or flushed therefore reads as removal-pending until the
+       sequencer applies the remove or the flush walk reaches it, and a
+       waiting flow whose removal is pending reads as pending until the
+       sequencer applies its release. An unflagged event in that time is
+       coalesced and a post-grant event gives ERR_EVT_UNEXPECTED, where the
+       specification gives ERR_EVT_FLOW.
    * - Starvation alarm limits
      - The alarm counts a class from the logical cycle in which its first
        tenant was listed, but the cycles between the decision that takes a

@@ -349,10 +349,14 @@ test-vtime-wrap       nmt_vtime with virtual times and tags preset near the
 test-evt-classify     Event classification of nmt_evt against a flow-state
                       model over 30,000 cycles on 256 flows: events in 80% of
                       cycles on hot flows across the table rows, bad ids,
-                      lengths and flags, adds, grants in 30% of cycles (also in
-                      the cycle of the flow's post-grant event), a reset in
-                      mid-traffic. Every error bit, job kind, due cycle and
-                      time base, and the one-cycle notice of every job
+                      lengths and flags, adds, removes, moves and rate changes
+                      of paced and unpaced flows, flows added again after a
+                      removal in every state, flushes with the notes of their
+                      walk and the flows' events during it, grants in 30% of
+                      cycles (also in the cycle of the flow's post-grant
+                      event), a reset in mid-traffic. Every error bit, job
+                      kind, due cycle and time base, and the one-cycle notice
+                      of every job
 ===================== =========================================================
 
 3.3 Release list
