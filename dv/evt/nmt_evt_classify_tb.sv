@@ -331,6 +331,153 @@ module nmt_evt_classify_tb;
     flushes++;
   endfunction
 
+  function automatic void do_add(input int unsigned flow, input int unsigned to,
+                                 input bit with_pace);
+    command_valid  = 1'b1;
+    command_op     = CMD_ADD_FLOW;
+    command_flow   = flow_id_t'(flow);
+    command_tenant = tenant_id_t'(to);
+    command_paced  = with_pace;
+    if (ever_added[flow]) readds++;
+    ever_added[flow] = 1'b1;
+    flushed[flow]    = 1'b0;
+    added[flow]      = 1'b1;
+    backlog[flow]    = 1'b0;
+    serving[flow]    = 1'b0;
+    unresolved[flow] = 1'b0;
+    paced[flow]      = with_pace;
+    tenant[flow]     = to;
+  endfunction
+
+  function automatic void do_remove(input int unsigned flow);
+    command_valid = 1'b1;
+    command_op    = CMD_REMOVE_FLOW;
+    command_flow  = flow_id_t'(flow);
+    remove_flow(flow);
+    if (unresolved[flow]) queue_note(flow, 1'b1);
+  endfunction
+
+  function automatic void do_flush(input int unsigned flushed_tenant);
+    command_valid  = 1'b1;
+    command_op     = CMD_FLUSH_TENANT;
+    command_tenant = tenant_id_t'(flushed_tenant);
+    flush(flushed_tenant);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Directed cases
+  // --------------------------------------------------------------------------
+  typedef struct {
+    cmd_op_e                op;
+    int unsigned flow;
+    int unsigned            tenant;
+    bit                     paced;
+    bit                     grant;
+    bit                     event_valid;
+    logic [EVT_FLAGS_W-1:0] flags;
+  } action_t;
+
+  action_t script[$];
+
+  function automatic void act(input cmd_op_e op, input int unsigned flow, input int unsigned to,
+                              input bit with_pace);
+    script.push_back('{op: op, flow : flow, tenant: to, paced: with_pace, grant: 1'b0,
+                     event_valid: 1'b0, flags: '0});
+  endfunction
+
+  function automatic void send(input int unsigned flow, input logic [EVT_FLAGS_W-1:0] flags);
+    script.push_back('{op: CMD_NOP, flow : flow, tenant: 0, paced: 1'b0, grant: 1'b0,
+                     event_valid: 1'b1, flags: flags});
+  endfunction
+
+  function automatic void give(input int unsigned flow);
+    script.push_back('{op: CMD_NOP, flow : flow, tenant: 0, paced: 1'b0, grant: 1'b1,
+                     event_valid: 1'b0, flags: '0});
+  endfunction
+
+  function automatic void wait_cycles(input int unsigned cycles);
+    repeat (cycles) act(CMD_NOP, 0, 0, 1'b0);
+  endfunction
+
+  // A listed flow removed and added twice, then its next event, and the
+  // same through two flushes. Events of idle flows seen from the effect
+  // cycle of their tenant's flush on. Events of a paced flow whose removal
+  // is pending.
+  function automatic void write_script();
+    act(CMD_ADD_FLOW, 51, 1, 1'b0);
+    act(CMD_ADD_FLOW, 50, 1, 1'b0);
+    send(51, 2'b00);
+    send(50, 2'b00);
+    wait_cycles(N_VIS + 4);
+    act(CMD_REMOVE_FLOW, 50, 0, 1'b0);
+    act(CMD_ADD_FLOW, 50, 1, 1'b0);
+    act(CMD_REMOVE_FLOW, 50, 0, 1'b0);
+    act(CMD_ADD_FLOW, 50, 1, 1'b0);
+    send(50, 2'b00);
+    wait_cycles(N_VIS + 4);
+    give(51);
+    send(51, 2'b11);
+
+    for (int unsigned flow = 52; flow < 56; flow ++) begin
+      act(CMD_ADD_FLOW, flow, 1, 1'b0);
+      send(flow, 2'b00);
+    end
+    wait_cycles(N_VIS + 4);
+    act(CMD_FLUSH_TENANT, 0, 1, 1'b0);
+    for (int unsigned flow = 52; flow < 56; flow ++) act(CMD_ADD_FLOW, flow, 2, 1'b0);
+    act(CMD_FLUSH_TENANT, 0, 2, 1'b0);
+    for (int unsigned flow = 52; flow < 56; flow ++) begin
+      act(CMD_ADD_FLOW, flow, 1, 1'b0);
+      send(flow, 2'b00);
+    end
+    wait_cycles(N_VIS + 4);
+
+    for (int unsigned flow = 60; flow < 63; flow ++) act(CMD_ADD_FLOW, flow, 3, 1'b0);
+    send(60, 2'b00);
+    wait_cycles(N_VIS + 4);
+    give(60);
+    send(60, 2'b11);
+    wait_cycles(N_VIS + 4);
+    for (int unsigned offset = 0; offset < 2 * N_VIS; offset++) begin
+      if (offset == N_VIS) begin
+        script.push_back('{op: CMD_FLUSH_TENANT, flow : 61, tenant: 3, paced: 1'b0, grant: 1'b0,
+                         event_valid: 1'b1, flags: 2'b00});
+      end else begin
+        send(61 + offset % 2, 2'b00);
+      end
+    end
+    wait_cycles(N_VIS + 4);
+
+    act(CMD_ADD_FLOW, 70, 0, 1'b1);
+    send(70, 2'b00);
+    wait_cycles(N_VIS + 4);
+    act(CMD_REMOVE_FLOW, 70, 0, 1'b0);
+    send(70, 2'b00);
+    send(70, 2'b01);
+    wait_cycles(N_VIS + 4);
+  endfunction
+
+  function automatic void run_action(input action_t action);
+    unique case (action.op)
+      CMD_ADD_FLOW:     do_add(action.flow, action.tenant, action.paced);
+      CMD_REMOVE_FLOW:  do_remove(action.flow);
+      CMD_FLUSH_TENANT: do_flush(action.tenant);
+      default:          ;
+    endcase
+    if (action.grant) begin
+      grant_valid          = 1'b1;
+      grant_flow           = flow_id_t'(action.flow);
+      serving[action.flow] = 1'b1;
+      waiting[action.flow] = 1'b0;
+    end
+    if (action.event_valid) begin
+      accept             = 1'b1;
+      accept_event.flow  = flow_id_t'(action.flow);
+      accept_event.len   = len_t'(1000);
+      accept_event.flags = action.flags;
+    end
+  endfunction
+
   // One cycle: stimulus after the edge, the model in the logical order of
   // the cycle (command, grant, event), then the check before the next edge.
   task automatic step(input bit traffic);
@@ -359,7 +506,11 @@ module nmt_evt_classify_tb;
       end else begin
         flush_open = 1'b0;
       end
-    end else if (traffic) begin
+    end
+
+    if (script.size() != 0) begin
+      if (!flush_open || script[0].op == CMD_NOP) run_action(script.pop_front());
+    end else if (!flush_open && traffic) begin
       if (chance(ADD_RATE)) begin
         // Half of the adds go to the flows that carry most events
         for (int unsigned flow = 0; flow < NUM_FLOWS; flow ++) begin
@@ -374,31 +525,11 @@ module nmt_evt_classify_tb;
           end
         end
         if (candidates.size() != 0) begin
-          flow           = candidates[$urandom%candidates.size()];
-          command_valid  = 1'b1;
-          command_op     = CMD_ADD_FLOW;
-          command_flow   = flow_id_t'(flow);
-          command_tenant = tenant_id_t'($urandom % TENANTS);
-          command_paced  = chance(50);
-          if (ever_added[flow]) readds++;
-          ever_added[flow] = 1'b1;
-          flushed[flow]    = 1'b0;
-          added[flow]      = 1'b1;
-          backlog[flow]    = 1'b0;
-          serving[flow]    = 1'b0;
-          unresolved[flow] = 1'b0;
-          paced[flow]      = command_paced;
-          tenant[flow]     = int'(command_tenant);
+          do_add(candidates[$urandom%candidates.size()], $urandom % TENANTS, chance(50));
         end
       end else if (chance(REMOVE_RATE)) begin
         flow = pick_live();
-        if (flow < NUM_FLOWS) begin
-          command_valid = 1'b1;
-          command_op    = CMD_REMOVE_FLOW;
-          command_flow  = flow_id_t'(flow);
-          remove_flow(flow);
-          if (unresolved[flow]) queue_note(flow, 1'b1);
-        end
+        if (flow < NUM_FLOWS) do_remove(flow);
       end else if (chance(MOVE_RATE)) begin
         flow = pick_live();
         if (flow < NUM_FLOWS) begin
@@ -419,10 +550,7 @@ module nmt_evt_classify_tb;
           if (command_paced) paced[flow] = 1'b1;
         end
       end else if (($urandom % 1000) < FLUSH_RATE) begin
-        command_valid  = 1'b1;
-        command_op     = CMD_FLUSH_TENANT;
-        command_tenant = tenant_id_t'($urandom % TENANTS);
-        flush(int'(command_tenant));
+        do_flush($urandom % TENANTS);
       end else if (chance(1)) begin
         // Tenant effects leave the event view alone
         command_valid  = 1'b1;
@@ -553,6 +681,8 @@ module nmt_evt_classify_tb;
     rst_n      = 1'b0;
     @(posedge clk);
     reset_and_walk(RESET_CYCLES);
+    write_script();
+    while (script.size() != 0) step(1'b0);
     for (int unsigned cycle = 0; cycle < CYCLES; cycle++) begin
       if (cycle == RESET_AT) begin
         reset_and_walk(RESET_CYCLES);
