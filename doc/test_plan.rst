@@ -347,16 +347,21 @@ test-vtime-wrap       nmt_vtime with virtual times and tags preset near the
                       give S = V_p, leads below it give S = F, and rebase leads
                       follow the same rule. Not yet written
 test-evt-classify     Event classification of nmt_evt against a flow-state
-                      model over 30,000 cycles on 256 flows: events in 80% of
-                      cycles on hot flows across the table rows, bad ids,
-                      lengths and flags, adds, removes, moves and rate changes
-                      of paced and unpaced flows, flows added again after a
-                      removal in every state, flushes with the notes of their
-                      walk and the flows' events during it, grants in 30% of
-                      cycles (also in the cycle of the flow's post-grant
-                      event), a reset in mid-traffic. Every error bit, job
-                      kind, due cycle and time base, and the one-cycle notice
-                      of every job
+                      model. Directed cases first: a listed flow removed and
+                      added twice before its next event, the same through two
+                      flushes, events of idle flows from the effect cycle of
+                      their tenant's flush on, and the events of a paced flow
+                      whose removal is pending. Then 30,000 cycles of random
+                      traffic on 256 flows: events in 80% of cycles on hot
+                      flows across the table rows, bad ids, lengths and
+                      flags, adds, removes, moves and rate changes of paced
+                      and unpaced flows, flows added again after a removal in
+                      every state, flushes with the notes of their walk and
+                      the flows' events during it, grants in 30% of cycles
+                      (also in the cycle of the flow's post-grant event), a
+                      reset in mid-traffic. Every error bit, job kind, due
+                      cycle and time base, and the one-cycle notice of every
+                      job
 ===================== =========================================================
 
 3.3 Release list
