@@ -147,10 +147,6 @@ runs in make test and is reported there without failing the run.
        share errors with both ports busy on two parents. Top-level runs on
        the model build therefore see no PUSH or EXTRACT accepted while
        decisions are offered back to back.
-   * - Tests not yet written
-     - No passing top-level test flushes a tenant and then reuses its flows
-       in another tenant before flushing it again, so the flush walk's links
-       after a flush are checked only by the unit test test-sched-flush-walk.
    * - test-top-model-slow-engine
      - Fails. With the engine model answering 256 cycles after each request,
        the longest answer that the engine specification allows, and its ready
