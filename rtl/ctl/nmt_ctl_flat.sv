@@ -29,6 +29,7 @@ module nmt_ctl_flat
     output logic                           command_refused,
 
     // Command effects
+    output logic                      apply_soon,
     output logic                      apply_valid,
     input  logic                      apply_hold,
     output cmd_op_e                   apply_op,
@@ -87,6 +88,7 @@ module nmt_ctl_flat
   end
 
   // Command effects
+  assign apply_soon              = ctl_bus.apply_soon;
   assign apply_valid             = ctl_bus.apply_valid;
   assign ctl_bus.apply_hold      = apply_hold;
   assign apply_op                = ctl_bus.apply_op;

@@ -4,7 +4,8 @@
 interface nmt_ctl_if;
   import nmt_pkg::*;
 
-  // Command effect, in its effect cycle
+  // Command effect, in its effect cycle, announced one cycle ahead
+  logic                      apply_soon;
   logic                      apply_valid;
   logic                      apply_hold;
   cmd_op_e                   apply_op;
@@ -38,6 +39,7 @@ interface nmt_ctl_if;
   logic                      sched_init_done;
 
   modport ctl(
+      output apply_soon,
       output apply_valid,
       input apply_hold,
       output apply_op,
@@ -63,6 +65,7 @@ interface nmt_ctl_if;
   );
 
   modport sched(
+      input apply_soon,
       input apply_valid,
       output apply_hold,
       input apply_op,
@@ -88,6 +91,7 @@ interface nmt_ctl_if;
   );
 
   modport monitor(
+      input apply_soon,
       input apply_valid,
       input apply_hold,
       input apply_op,
