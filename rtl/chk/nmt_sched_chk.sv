@@ -15,6 +15,8 @@ module nmt_sched_chk
     input logic        take_decision,
     input logic        take_command,
     input logic        caught_up,
+    input logic        apply_soon,
+    input logic        apply_valid,
     input logic        apply_hold,
     input logic        configure_same_class,
     input logic        deferral_taken,
@@ -169,6 +171,17 @@ module nmt_sched_chk
   a_one_job :
   assert property (@(posedge clk) disable iff (!rst_n) !(take_decision && take_command))
   else $error("command and decision started in one cycle");
+
+  // The command of an effect cycle is applied ahead of that cycle's decision,
+  // so no decision issues in the cycle in which a command is queued.
+  a_command_warned :
+  assert property (@(posedge clk) disable iff (!rst_n) apply_valid |-> $past(apply_soon))
+  else $error("command effect offered without its warning");
+
+  a_decision_after_command :
+  assert property (@(posedge clk) disable iff (!rst_n) take_decision |-> !(apply_valid &&
+      !apply_hold))
+  else $error("decision issued in the effect cycle of a command");
 
   a_hold_in_walk :
   assert property (@(posedge clk) disable iff (!rst_n) !init_done |-> apply_hold)
@@ -574,6 +587,8 @@ bind nmt_sched nmt_sched_chk u_sched_chk (
     .take_decision       (take_decision),
     .take_command        (take_command),
     .caught_up           (caught_up),
+    .apply_soon          (ctl.apply_soon),
+    .apply_valid         (ctl.apply_valid),
     .apply_hold          (ctl.apply_hold),
     .configure_same_class(configure_same_class),
     .deferral_taken      (deferral_taken),

@@ -244,6 +244,18 @@ module nmt_sched
 
   assign command_head = queued_command_t'(command_out);
 
+  // A command reaches the queue output only in the cycle after its effect
+  // cycle, so the warning of the cycle before holds the decision of E.
+  logic command_arriving_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      command_arriving_q <= 1'b0;
+    end else begin
+      command_arriving_q <= ctl.apply_soon;
+    end
+  end
+
   // A moved flow to be placed in its new tenant as the command ends
   logic cmd_place;
 
@@ -636,7 +648,7 @@ module nmt_sched
   assign event_due = evq.event_valid && cycle_le(evq.event_head.due, now_q);
   assign outcome_due = outcome_valid && cycle_le(outcome_head.due, now_q);
   assign command_due = command_valid && cycle_le(command_head.due, now_q);
-  assign caught_up = !event_due && !outcome_due && !command_due &&
+  assign caught_up = !event_due && !outcome_due && !command_due && !command_arriving_q &&
       !evq.event_arriving && !release_due && !cycle_le(
       release_bound, now_q
   );
@@ -1426,8 +1438,10 @@ module nmt_sched
       (state_q == SQ_DC_RESULT) || (state_q == SQ_DC_TENANT) || (state_q == SQ_DC_GRANT) ||
       (state_q == SQ_DC_CHARGE);
 
-  assign command_slot = slot_open && !decision_in_hand && (seq_command || command_due);
+  assign command_slot = slot_open && !decision_in_hand &&
+      (seq_command || command_due || command_arriving_q);
   assign decision_held = slot_open && !decision_in_hand && !seq_command && !command_due &&
+      !command_arriving_q &&
       (!caught_up || refill_late || seq_job_q || lane_busy || tie_push || tie_hold_q);
   assign pending_full_slot = init_done && pending_full && drain_found && root.take_valid &&
       evq.grant_room;
