@@ -18,6 +18,7 @@ module nmt_sched_chk
     input logic        apply_soon,
     input logic        apply_valid,
     input logic        apply_hold,
+    input cycle_t      now,
     input logic        configure_same_class,
     input logic        deferral_taken,
     input logic        event_lookup,
@@ -284,6 +285,24 @@ module nmt_sched_chk
   a_hold_single :
   assert property (@(posedge clk) disable iff (!rst_n) hold_take |-> !hold_open)
   else $error("event lane held a second refill entry");
+
+  // No refill outcome due at or before a decision's cycle is still unformed.
+  function automatic logic outcome_owed();
+    logic found;
+    found = 1'b0;
+    for (int unsigned index = 0; index < REFILL_DEPTH; index++) begin
+      if (refill_valid[index] && !(refill_filled[index] && refill_void[index]) && cycle_le(
+              refill_entry[index].start + cycle_t'(N_REF), now
+          )) begin
+        found = 1'b1;
+      end
+    end
+    return found;
+  endfunction
+
+  a_decision_after_outcomes :
+  assert property (@(posedge clk) disable iff (!rst_n) take_decision |-> !outcome_owed())
+  else $error("decision issued ahead of a refill outcome due at or before its cycle");
 
   a_decision_tenant_settled :
   assert property (@(posedge clk) disable iff (!rst_n) class_result |-> !in_flight(
@@ -590,6 +609,7 @@ bind nmt_sched nmt_sched_chk u_sched_chk (
     .apply_soon          (ctl.apply_soon),
     .apply_valid         (ctl.apply_valid),
     .apply_hold          (ctl.apply_hold),
+    .now                 (now_q),
     .configure_same_class(configure_same_class),
     .deferral_taken      (deferral_taken),
     .event_lookup        (lane_lookup),

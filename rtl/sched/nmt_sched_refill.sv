@@ -257,8 +257,30 @@ module nmt_sched_refill
     end
   end
 
-  assign late_due = entry_q[head_q].start + cycle_t'(N_REF);
-  assign late = valid_q[head_q] && !(filled_q[head_q] && void_q[head_q]) && cycle_le(late_due, now);
+  // Late outcomes
+  // Every open entry counts, not only the head, because a refill allocated
+  // behind an entry that the event lane holds can reach its outcome cycle
+  // first. The oldest outcome cycle among them is reported.
+  cycle_t entry_due[DEPTH];
+  cycle_t entry_lag[DEPTH];
+  cycle_t late_lag;
+
+  always_comb begin
+    late     = 1'b0;
+    late_due = '0;
+    late_lag = '0;
+    for (int unsigned index = 0; index < DEPTH; index++) begin
+      entry_due[index] = entry_q[index].start + cycle_t'(N_REF);
+      entry_lag[index] = now - entry_due[index];
+      if (valid_q[index] && !(filled_q[index] && void_q[index]) && cycle_le(
+              entry_due[index], now
+          ) && (!late || (entry_lag[index] > late_lag))) begin
+        late     = 1'b1;
+        late_due = entry_due[index];
+        late_lag = entry_lag[index];
+      end
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Head entry steps
