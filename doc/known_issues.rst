@@ -209,14 +209,18 @@ runs in make test and is reported there without failing the run.
      - The sequencer may apply an input long after its logical cycle, and the
        release routes need the time base of that cycle. The last 2,048
        cycles are kept, and an older cycle's time is counted back from the
-       present with the time increment, which is exact only while the
-       increment has not changed since that cycle. The release list follows
-       the scheduler's logical cycle, with the exact time of the last 16
-       cycles it was given and steps of powers of two of the increment across
-       gaps. A slew of the increment inside a lag of more than 16 given
-       cycles, or of more than 2,047 cycles for a job, can therefore place a
-       due cycle or a release time wrongly. An assertion bounds the lag at
-       2^24 cycles.
+       first change of the time increment after it, or from the present,
+       with the increment in force up to there. Up to 16 increment changes
+       that the release list has not yet been given are kept, and the
+       release list follows the scheduler's logical cycle with every one of
+       them among its cycles, so its power-of-two steps across gaps take the
+       increment in force there. A due cycle or a release time is therefore
+       exact unless more than 16 increment changes fall within the lag of the
+       release list behind the present, or more than 16 lie ahead of its list
+       time, and an assertion fails in either case. A bounded store of
+       changes is the limit of the sequencer, which can lag the clock by any
+       number of cycles up to the 2^24 that an assertion allows. The
+       real-time paths of the Normanton-TM Scheduler Design keep no lag.
    * - Command unit file size
      - nmt_sched_cmd.sv holds about 700 lines of logic after the flush walk
        was split off (nmt_sched_cmd_flush.sv), and nmt_ctl.sv about 910

@@ -95,7 +95,7 @@ rel_cycle          out   32    Visibility cycle of the release
 horizon            out   32    No release outside the queue is visible earlier
 front_cycle        in    32    Logical cycle reached by the client
 front_time         in    80    Time base of that cycle, UQ64.16 ns
-time_inc           in    32    Time increment, UQ16.16 ns per cycle
+time_inc           in    32    Increment after that cycle, UQ16.16 ns
 init_done          out   1     Engine initialization walk finished
 perf_push          out   1     Pulse per accepted push, one cycle later
 perf_release       out   1     Pulse per release taken by the client
@@ -155,10 +155,12 @@ q(i) is exact. It compares whole ns modulo 2^24, which is exact while every
 release time lies within 2^23 ns of the time base, as the specification keeps
 it.
 
-Cycles between two client cycles that are more than one apart have no time
-base at the port. The list time then steps in powers of two of
-``time_inc``, which gives the time base of those cycles exactly while the
-increment stays constant over the step.
+With each cycle c the client also drives ``time_inc`` with T(c + 1) - T(c),
+the increment that the time base adds after c, and it presents every cycle at
+which that increment changes. Cycles between two client cycles that are more
+than one apart have no time base at the port. The list time steps across
+them in powers of two of the increment of the older client cycle, which is
+constant up to the newer one, so the time base of every cycle is exact.
 
 4. Behaviour
 ============
@@ -235,13 +237,23 @@ held back, and head reports are applied in the cycle after they arrive.
 5.4 List time and visibility
 ----------------------------
 
-The list time keeps the last FRONT_HISTORY client cycles with their time base.
-In each cycle it moves to the latest kept cycle at which neither the list head
+The list time keeps FRONT_HISTORY client cycles with their time base and the
+increment that follows them. A kept cycle whose increment differs from that
+of the kept cycle before it is a change, and a change ahead of the list time
+is never dropped, because a step across it would take the wrong increment.
+A new client cycle drops the oldest kept cycle that is passed or no change.
+When every kept cycle is a change ahead of the list time, a new cycle that is
+no change is not kept, and the client presents it again in the next cycle.
+A new change then drops the oldest kept cycle, and an assertion of the bound
+checker fails. In each cycle the list time moves to the latest kept cycle at which neither the list head
 nor the push of that cycle is due. When the kept cycle after that one is the
 next cycle, the head is first due there, so the list time moves to it and the
 head is taken in the same cycle with that cycle as q. Below the oldest kept
-cycle the list time takes the longest power-of-two step of the increment at
-which the head is not due, or a single step into the cycle where it is.
+cycle the list time takes the longest power-of-two step of the increment of
+the kept cycle it last moved to at which the head is not due, or a single
+step into the cycle where it is. The list time leaves reset one cycle before
+the client's first cycle, so that it moves to that cycle and takes its
+increment.
 
 The list time holds while a due head waits to be taken, while a group head is
 unknown, while the push held at the intake is due, and in the cycle after a
@@ -294,8 +306,8 @@ Visibility cycle    First-due cycle with the slot floor, kept as a register,
 The stride checks compare a key with the list time plus a power of two of the
 increment. The sum is not formed ahead of the compare. The list time, the
 step and the negated key are added in carry-save form, so the check costs one
-compare after registers. The increment is registered at the port, so a
-change reaches the strides one cycle late.
+compare after registers. The increment of the strides is the one kept with
+the cycle that the list time last moved to.
 
 6. Limits
 =========
@@ -317,10 +329,8 @@ per slot
 
 The order of releases and their visibility cycles never depend on the
 engine's timing. A slow engine only holds back the horizon, and with it the
-client. The visibility cycle of an entry that becomes due within a step of
-the list time below its kept cycles is exact only while the time increment
-is constant over that step. A change of the increment while the client lags
-by more than FRONT_HISTORY cycles can therefore misplace q.
+client. The visibility cycle of every entry is exact while no more than
+FRONT_HISTORY increment changes lie ahead of the list time.
 
 7. Verification
 ===============

@@ -797,7 +797,8 @@ the design is given in the following table.
        cycle in logical order.
    * - Release path (section 5)
      - Stand-in. The release list follows the sequencer's logical cycle,
-       with the time history.
+       with the time history and every cycle at which the time increment
+       changes.
    * - Command path (section 7)
      - Applied by the sequencer in its logical cycle, with the pending set
        drained first. No command rides on a decision as its EXTRACT option

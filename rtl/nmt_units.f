@@ -63,6 +63,7 @@ rtl/chk/nmt_shaper_chk.sv
 rtl/chk/nmt_pool_chk.sv
 rtl/chk/nmt_olist_chk.sv
 rtl/chk/nmt_release_chk.sv
+rtl/chk/nmt_release_front_chk.sv
 rtl/chk/nmt_sched_chk.sv
 rtl/chk/nmt_sched_pending_chk.sv
 rtl/chk/nmt_sched_release_chk.sv

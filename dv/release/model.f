@@ -12,5 +12,6 @@ rtl/release/nmt_release_timing.sv
 rtl/release/nmt_release_core.sv
 rtl/release/nmt_release.sv
 rtl/chk/nmt_release_chk.sv
+rtl/chk/nmt_release_front_chk.sv
 dv/release/nmt_release_harness.sv
 dv/release/nmt_release_tb.sv

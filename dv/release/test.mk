@@ -7,7 +7,7 @@ RELEASE_SRC   := $(wildcard rtl/nmt_pkg.sv rtl/if/nmt_release_if.sv rtl/if/nmt_o
                    rtl/if/nmt_pool_if.sv rtl/release/*.sv rtl/release/*.f rtl/olist/*.sv \
                    rtl/olist/*.svh rtl/olist/*.f rtl/common/*.sv rtl/chk/nmt_release_chk.sv \
                    rtl/chk/nmt_olist_chk.sv rtl/chk/nmt_pool_chk.sv rtl/chk/nmt_ram_chk.sv \
-                   rtl/chk/nmt_fifo_chk.sv $(RELEASE_DV)/*.sv $(RELEASE_DV)/*.c $(RELEASE_DV)/*.f)
+                   rtl/chk/nmt_fifo_chk.sv rtl/chk/nmt_release_front_chk.sv $(RELEASE_DV)/*.sv $(RELEASE_DV)/*.c $(RELEASE_DV)/*.f)
 
 # The engine's wide rows compile slowly at -O2 for little run time.
 RELEASE_VFLAGS := --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \

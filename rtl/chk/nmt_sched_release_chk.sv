@@ -4,33 +4,64 @@
 module nmt_sched_release_chk
   import nmt_pkg::*;
   import nmt_sched_pkg::cycle_t;
+  import nmt_sched_pkg::cycle_le;
 #(
-    parameter int unsigned REACH = 2048
+    parameter int unsigned REACH = 2048,
+    parameter int unsigned DEPTH = 2048
 ) (
     input logic   clk,
     input logic   rst_n,
     input cycle_t now,
-    input cycle_t req_cycle
+    input cycle_t front_pick,
+    input cycle_t front_last,
+    input cycle_t job_request,
+    input logic   change_lost
 );
 
-  cycle_t lag;
+  cycle_t front_lag;
+  cycle_t job_lag;
 
-  assign lag = now - req_cycle;
+  assign front_lag = now - front_pick;
+  assign job_lag   = now - job_request;
 
-  // A job never lags its cycle by more than the counted-back reach.
-  a_history_reach :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(lag) < REACH)
-  else $error("nmt_sched_release_chk: job %0d cycles behind, history reaches %0d", lag, REACH);
+  // No cycle is asked for past the counted-back reach.
+  a_front_reach :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(front_lag) < REACH)
+  else $error("nmt_sched_release_chk: list time %0d cycles behind, reach %0d", front_lag, REACH);
+
+  a_job_reach :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(job_lag) < REACH)
+  else $error("nmt_sched_release_chk: job %0d cycles behind, reach %0d", job_lag, REACH);
+
+  // Counting back is exact only with every increment change after the cycle
+  // still kept.
+  a_changes_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) !change_lost)
+  else $error("nmt_sched_release_chk: increment change dropped with the change queue full");
+
+  a_job_after_front :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(job_lag) >= DEPTH - 1 |-> cycle_le(
+      front_last, job_request
+  ))
+  else
+    $error(
+        "nmt_sched_release_chk: job cycle %0d past the history and before the list time",
+        job_request
+    );
 
 endmodule
 
 `ifndef SYNTHESIS
 bind nmt_sched_release_time nmt_sched_release_chk #(
-    .REACH(1 << LAG_W)
+    .REACH(1 << LAG_W),
+    .DEPTH(DEPTH)
 ) u_release_time_chk (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .now      (now),
-    .req_cycle(req_cycle)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .now        (now),
+    .front_pick (front_pick),
+    .front_last (front_last_q),
+    .job_request(job_request),
+    .change_lost(change_lost)
 );
 `endif

@@ -8,7 +8,8 @@ module nmt_release_front
     input logic clk,
     input logic rst_n,
 
-    // Logical cycle of the client and its time base
+    // Logical cycle of the client, its time base and the increment that
+    // the time base adds after it
     input cycle_t                       front_cycle,
     input front_time_t                  front_time,
     input logic        [TIME_INC_W-1:0] time_inc,
@@ -46,15 +47,49 @@ module nmt_release_front
   // Target history
   // --------------------------------------------------------------------------
   // The client's cycles arrive in order but may jump. Each new one is kept
-  // with its exact time, so that the list can stop on any of them. Whether a
-  // kept cycle directly follows the next older one is kept beside it.
-  cycle_t      history_cycle_q[FRONT_HISTORY];
-  front_time_t history_time_q [FRONT_HISTORY];
-  logic        history_valid_q[FRONT_HISTORY];
-  logic        follows_q      [FRONT_HISTORY];
-  logic        target_new;
+  // with its exact time and the increment that follows it, so that the list
+  // can stop on any of them. Whether a kept cycle directly follows the next
+  // older one is kept beside it.
+  //
+  // The client presents every cycle at which the increment changes, so the
+  // increment is constant between two kept cycles unless the newer one is
+  // such a change. A change ahead of the list time is never dropped, because
+  // the steps across a gap would then take the wrong increment. A full
+  // history drops its oldest entry that is passed or no change, or else the
+  // new cycle when that is no change, which the client presents again.
+  cycle_t                          history_cycle_q [FRONT_HISTORY];
+  front_time_t                     history_time_q  [FRONT_HISTORY];
+  logic        [   TIME_INC_W-1:0] history_inc_q   [FRONT_HISTORY];
+  logic                            history_valid_q [FRONT_HISTORY];
+  logic                            history_change_q[FRONT_HISTORY];
+  logic                            follows_q       [FRONT_HISTORY];
+  logic                            target_new;
+  logic                            target_change;
+  logic        [FRONT_HISTORY-1:0] droppable;
+  logic        [  FRONT_HISTORY:0] shift;
+  logic                            target_keep;
+  logic        [FRONT_HISTORY-1:0] ahead;
+  logic                            change_lost;
 
-  assign target_new = !history_valid_q[0] || (front_cycle != history_cycle_q[0]);
+  assign target_new    = !history_valid_q[0] || (front_cycle != history_cycle_q[0]);
+  assign target_change = !history_valid_q[0] || (time_inc != history_inc_q[0]);
+
+  // Entry i moves down when an entry at or below it is dropped
+  always_comb begin
+    for (int unsigned i = 0; i < FRONT_HISTORY; i++) begin
+      droppable[i] = !history_valid_q[i] || !ahead[i] || !history_change_q[i];
+    end
+    shift[FRONT_HISTORY] = 1'b0;
+    for (int i = FRONT_HISTORY - 1; i >= 0; i--) begin
+      shift[i] = shift[i+1] || droppable[i];
+    end
+    target_keep = shift[0] || target_change;
+    if (!shift[0]) begin
+      shift = '1;
+    end
+  end
+
+  assign change_lost = target_new && target_change && (droppable == '0);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -62,20 +97,29 @@ module nmt_release_front
         history_valid_q[i] <= 1'b0;
         follows_q[i]       <= 1'b0;
       end
-    end else if (target_new) begin
+    end else if (target_new && target_keep) begin
       history_valid_q[0] <= 1'b1;
-      follows_q[0]       <= history_valid_q[0] && (front_cycle == history_cycle_q[0] + CYCLE_W'(1));
+      follows_q[0] <= shift[1] && history_valid_q[0] &&
+          (front_cycle == history_cycle_q[0] + CYCLE_W'(1));
       for (int unsigned i = 1; i < FRONT_HISTORY; i++) begin
-        history_valid_q[i] <= history_valid_q[i-1];
-        follows_q[i]       <= follows_q[i-1];
+        if (shift[i]) begin
+          history_valid_q[i] <= history_valid_q[i-1];
+          follows_q[i]       <= follows_q[i-1] && shift[i+1];
+        end
       end
     end
-    if (target_new) begin
-      history_cycle_q[0] <= front_cycle;
-      history_time_q[0]  <= front_time;
+    if (target_new && target_keep) begin
+      history_cycle_q[0]  <= front_cycle;
+      history_time_q[0]   <= front_time;
+      history_inc_q[0]    <= time_inc;
+      history_change_q[0] <= target_change;
       for (int unsigned i = 1; i < FRONT_HISTORY; i++) begin
-        history_cycle_q[i] <= history_cycle_q[i-1];
-        history_time_q[i]  <= history_time_q[i-1];
+        if (shift[i]) begin
+          history_cycle_q[i]  <= history_cycle_q[i-1];
+          history_time_q[i]   <= history_time_q[i-1];
+          history_inc_q[i]    <= history_inc_q[i-1];
+          history_change_q[i] <= history_change_q[i-1];
+        end
       end
     end
   end
@@ -83,30 +127,24 @@ module nmt_release_front
   // --------------------------------------------------------------------------
   // Strides
   // --------------------------------------------------------------------------
-  // The increment is registered, so that the port delay does not reach the
-  // stride checks.
+  // Steps from the list time take the increment that follows the kept cycle
+  // the list last moved to, which holds up to the next kept change. The list
+  // leaves reset one cycle before the client's first cycle, so that it moves
+  // to that cycle and takes its increment.
   cycle_t                       cycle_q;
   front_time_t                  time_q;
-  logic        [TIME_INC_W-1:0] time_inc_q;
+  logic        [TIME_INC_W-1:0] inc_q;
   front_time_t                  stride_time[STRIDES];
   logic                         move_en;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      time_inc_q <= '0;
-    end else begin
-      time_inc_q <= time_inc;
-    end
-  end
-
   always_comb begin
     for (int unsigned j = 0; j < STRIDES; j++) begin
-      stride_time[j] = time_q + (FRONT_TIME_W'(time_inc_q) << j);
+      stride_time[j] = time_q + (FRONT_TIME_W'(inc_q) << j);
     end
   end
 
   assign stride_base = time_q;
-  assign stride_inc  = time_inc_q;
+  assign stride_inc  = inc_q;
 
   // --------------------------------------------------------------------------
   // Candidate stops
@@ -117,7 +155,6 @@ module nmt_release_front
   cycle_t                     gap           [FRONT_HISTORY];
   cycle_t                     nearest_gap;
   logic                       nearest_valid;
-  logic   [FRONT_HISTORY-1:0] ahead;
   logic   [FRONT_HISTORY-1:0] oldest_ahead;
   logic   [FRONT_HISTORY-1:0] next_cycle;
   logic   [FRONT_TARGETS-1:0] push_due;
@@ -137,7 +174,7 @@ module nmt_release_front
     end
     for (int unsigned j = 0; j < STRIDES; j++) begin
       push_due[FRONT_HISTORY+j] = push_valid &&
-          key_le_sum(push_key, time_q, FRONT_TIME_W'(time_inc_q) << j);
+          key_le_sum(push_key, time_q, FRONT_TIME_W'(inc_q) << j);
     end
     for (int unsigned i = 0; i < FRONT_HISTORY; i++) begin
       gap[i]        = history_cycle_q[i] - cycle_q;
@@ -180,6 +217,7 @@ module nmt_release_front
   logic                            next_any;
   cycle_t                          move_cycle;
   front_time_t                     move_time;
+  logic        [   TIME_INC_W-1:0] move_inc;
   logic                            move_due;
 
   always_comb begin
@@ -198,6 +236,7 @@ module nmt_release_front
 
     move_cycle = cycle_q;
     move_time  = time_q;
+    move_inc   = inc_q;
     move_due   = 1'b0;
     if (clear_any) begin
       for (int unsigned i = 0; i < FRONT_HISTORY; i++) begin
@@ -205,11 +244,13 @@ module nmt_release_front
           if ((i != 0) && follows_q[i-1]) begin
             move_cycle = history_cycle_q[(i+FRONT_HISTORY-1)%FRONT_HISTORY];
             move_time = history_time_q[(i+FRONT_HISTORY-1)%FRONT_HISTORY];
+            move_inc = history_inc_q[(i+FRONT_HISTORY-1)%FRONT_HISTORY];
             move_due   = head_due[(i+FRONT_HISTORY-1)%FRONT_HISTORY] &&
                 (head_first || !push_due[(i+FRONT_HISTORY-1)%FRONT_HISTORY]);
           end else begin
             move_cycle = history_cycle_q[i];
             move_time  = history_time_q[i];
+            move_inc   = history_inc_q[i];
           end
         end
       end
@@ -218,6 +259,7 @@ module nmt_release_front
         if (oldest_ahead[i]) begin
           move_cycle = history_cycle_q[i];
           move_time  = history_time_q[i];
+          move_inc   = history_inc_q[i];
           move_due   = head_due[i] && (head_first || !push_due[i]);
         end
       end
@@ -259,11 +301,13 @@ module nmt_release_front
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      cycle_q <= '0;
+      cycle_q <= '1;
       time_q  <= '0;
+      inc_q   <= '0;
     end else if (move_en) begin
       cycle_q <= move_cycle;
       time_q  <= move_time;
+      inc_q   <= move_inc;
     end
   end
 

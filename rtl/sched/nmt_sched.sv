@@ -779,8 +779,9 @@ module nmt_sched
   // Logical cycle and its time base
   // --------------------------------------------------------------------------
   // The release list follows the oldest job in hand, or the oldest input
-  // waiting. A job that reads the time base of its own cycle takes it from a
-  // second history, asked in the cycle the job is taken.
+  // waiting, late refill outcomes included. A job that reads the time base
+  // of its own cycle takes it from a second read of the history, asked in
+  // the cycle the job is taken.
   cycle_t                     front_request;
   cycle_t                     front_cycle;
   time_t                      front_time;
@@ -810,26 +811,14 @@ module nmt_sched
       if (command_due && cycle_le(command_head.due, front_request)) begin
         front_request = command_head.due;
       end
+      if (refill_late && cycle_le(refill_late_due, front_request)) begin
+        front_request = refill_late_due;
+      end
     end
     if (lane_busy && cycle_le(lane_time, front_request)) begin
       front_request = lane_time;
     end
   end
-
-  nmt_sched_release_time u_past (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .now      (now_q),
-      .time_now (regs.time_now),
-      .time_inc (regs.time_inc),
-      .req_cycle(front_request),
-      .rsp_cycle(front_cycle),
-      .rsp_time (front_time)
-  );
-
-  assign rel.front_cycle = front_cycle;
-  assign rel.front_time  = front_time;
-  assign rel.time_inc    = regs.time_inc;
 
   always_comb begin
     job_request = now_q;
@@ -840,19 +829,27 @@ module nmt_sched
     end
   end
 
-  // The cycle answer of the job history is not needed.
-  /* verilator lint_off PINCONNECTEMPTY */
-  nmt_sched_release_time u_job_time (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .now      (now_q),
-      .time_now (regs.time_now),
-      .time_inc (regs.time_inc),
-      .req_cycle(job_request),
-      .rsp_cycle(),
-      .rsp_time (job_time_base)
+  // The release list steps from each of its cycles with the increment that
+  // follows that cycle, which this history gives with the cycle.
+  logic [TIME_INC_W-1:0] front_inc;
+
+  nmt_sched_release_time u_past (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .now          (now_q),
+      .time_now     (regs.time_now),
+      .time_inc     (regs.time_inc),
+      .front_request(front_request),
+      .front_cycle  (front_cycle),
+      .front_time   (front_time),
+      .front_inc    (front_inc),
+      .job_request  (job_request),
+      .job_time     (job_time_base)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign rel.front_cycle = front_cycle;
+  assign rel.front_time  = front_time;
+  assign rel.time_inc    = front_inc;
 
   // Requests
   // --------------------------------------------------------------------------

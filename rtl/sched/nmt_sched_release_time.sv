@@ -4,9 +4,11 @@
 module nmt_sched_release_time
   import nmt_pkg::*;
   import nmt_sched_pkg::cycle_t;
+  import nmt_sched_pkg::cycle_le;
 #(
-    parameter int unsigned DEPTH = 2048,
-    parameter int unsigned LAG_W = 24
+    parameter int unsigned DEPTH   = 2048,
+    parameter int unsigned LAG_W   = 24,
+    parameter int unsigned CHANGES = 16
 ) (
     input logic clk,
     input logic rst_n,
@@ -16,62 +18,227 @@ module nmt_sched_release_time
     input time_t                   time_now,
     input logic   [TIME_INC_W-1:0] time_inc,
 
-    // Time base of a past cycle, a cycle later
-    input  cycle_t req_cycle,
-    output cycle_t rsp_cycle,
-    output time_t  rsp_time
+    // Cycles for the release list, in order and with every cycle at which
+    // the increment changes, each a cycle later with its time base and the
+    // increment that follows it
+    input  cycle_t                  front_request,
+    output cycle_t                  front_cycle,
+    output time_t                   front_time,
+    output logic   [TIME_INC_W-1:0] front_inc,
+
+    // Time base of a job's cycle, a cycle later
+    input  cycle_t job_request,
+    output time_t  job_time
 );
 
   localparam int unsigned ADDR_W = $clog2(DEPTH);
   localparam int unsigned BACK_W = LAG_W + TIME_INC_W;
+  localparam int unsigned COUNT_W = $clog2(CHANGES + 1);
+  localparam int unsigned SLOT_W = $clog2(CHANGES);
+
+  typedef logic [TIME_INC_W-1:0] inc_t;
 
   // --------------------------------------------------------------------------
   // Time base of the last DEPTH cycles
   // --------------------------------------------------------------------------
-  time_t  fine_data;
-  cycle_t lag;
-
-  assign lag = now - req_cycle;
+  cycle_t front_pick;
+  time_t  front_data;
+  time_t  job_data;
 
   nmt_ram_1r1w #(
       .WIDTH(TIME_W),
       .DEPTH(DEPTH)
-  ) u_fine (
+  ) u_front_history (
       .clk    (clk),
       .rd_en  (rst_n),
-      .rd_addr(req_cycle[ADDR_W-1:0]),
-      .rd_data(fine_data),
+      .rd_addr(front_pick[ADDR_W-1:0]),
+      .rd_data(front_data),
+      .wr_en  (rst_n),
+      .wr_addr(now[ADDR_W-1:0]),
+      .wr_data(time_now)
+  );
+
+  nmt_ram_1r1w #(
+      .WIDTH(TIME_W),
+      .DEPTH(DEPTH)
+  ) u_job_history (
+      .clk    (clk),
+      .rd_en  (rst_n),
+      .rd_addr(job_request[ADDR_W-1:0]),
+      .rd_data(job_data),
       .wr_en  (rst_n),
       .wr_addr(now[ADDR_W-1:0]),
       .wr_data(time_now)
   );
 
   // --------------------------------------------------------------------------
+  // Increment changes
+  // --------------------------------------------------------------------------
+  // The time base adds in cycle n + 1 the increment of cycle n - 1, so a new
+  // increment seen in cycle w first steps from cycle w + 1 on, and the time
+  // of w + 1 is already known in w. Every change not yet presented to the
+  // release list is kept, oldest first, with that cycle, its time and the
+  // new increment.
+  cycle_t               change_cycle_q [CHANGES];
+  time_t                change_time_q  [CHANGES];
+  inc_t                 change_inc_q   [CHANGES];
+  logic   [COUNT_W-1:0] change_count_q;
+  inc_t                 inc_last_q;
+  inc_t                 inc_front_q;
+  logic                 change_push;
+  logic                 change_pop;
+  logic                 change_lost;
+  logic   [ SLOT_W-1:0] change_slot;
+
+  assign change_push = time_inc != inc_last_q;
+  assign change_slot = SLOT_W'(change_count_q - COUNT_W'(change_pop));
+  assign change_lost = change_push && !change_pop && (change_count_q == COUNT_W'(CHANGES));
+
+  // The time base is zero in cycles 0 and 1, so the increment before reset
+  // counts as zero and the first one is a change at cycle 1.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      change_count_q <= '0;
+      inc_last_q     <= '0;
+    end else begin
+      change_count_q <= change_count_q - COUNT_W'(change_pop) +
+          COUNT_W'(change_push && !change_lost);
+      inc_last_q <= time_inc;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned k = 0; k < CHANGES; k++) begin
+      if (change_pop && (k + 1 < CHANGES)) begin
+        change_cycle_q[k] <= change_cycle_q[(k+1)%CHANGES];
+        change_time_q[k]  <= change_time_q[(k+1)%CHANGES];
+        change_inc_q[k]   <= change_inc_q[(k+1)%CHANGES];
+      end
+    end
+    if (change_push && !change_lost) begin
+      change_cycle_q[change_slot] <= now + cycle_t'(1);
+      change_time_q[change_slot]  <= time_now + TIME_W'(inc_last_q);
+      change_inc_q[change_slot]   <= time_inc;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Release list cycles
+  // --------------------------------------------------------------------------
+  // A request never goes back, and the oldest change at or before it is
+  // presented first. Between presented cycles the increment is therefore
+  // constant unless the newer one is a change.
+  cycle_t front_last_q;
+  cycle_t front_floor;
+  logic   front_change;
+
+  assign front_floor  = cycle_le(front_last_q, front_request) ? front_request : front_last_q;
+  assign front_change = (change_count_q != '0) && cycle_le(change_cycle_q[0], front_floor);
+  assign front_pick   = front_change ? change_cycle_q[0] : front_floor;
+  assign change_pop   = rst_n && front_change;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      front_last_q <= now;
+      inc_front_q  <= '0;
+    end else begin
+      front_last_q <= front_pick;
+      if (front_change) begin
+        inc_front_q <= change_inc_q[0];
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Times of cycles past the history
+  // --------------------------------------------------------------------------
+  // A cycle older than the history is counted back from the first change
+  // after it, or from now when there is none, with the increment in force
+  // up to there. Only changes not yet presented are kept, so this is exact
+  // for the release list's cycles and for every job cycle at or after them.
+  cycle_t job_anchor_cycle;
+  time_t  job_anchor_time;
+  inc_t   job_inc;
+  cycle_t front_anchor_cycle;
+  time_t  front_anchor_time;
+
+  always_comb begin
+    job_anchor_cycle = now;
+    job_anchor_time  = time_now;
+    job_inc          = inc_front_q;
+    for (int k = CHANGES - 1; k >= 0; k--) begin
+      if ((COUNT_W'(k) < change_count_q) && !cycle_le(change_cycle_q[k], job_request)) begin
+        job_anchor_cycle = change_cycle_q[k];
+        job_anchor_time  = change_time_q[k];
+      end
+    end
+    for (int unsigned k = 0; k < CHANGES; k++) begin
+      if ((COUNT_W'(k) < change_count_q) && cycle_le(change_cycle_q[k], job_request)) begin
+        job_inc = change_inc_q[k];
+      end
+    end
+
+    front_anchor_cycle = now;
+    front_anchor_time  = time_now;
+    if (change_count_q != '0) begin
+      front_anchor_cycle = change_cycle_q[0];
+      front_anchor_time  = change_time_q[0];
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Selection
   // --------------------------------------------------------------------------
   // The current cycle is written at the end of this cycle, so it is taken
-  // from the time base instead. A cycle older than the history is found by
-  // counting the increment back from now, which is exact while the increment
-  // has not changed since that cycle.
-  logic               bypass_q;
-  logic               far_q;
-  time_t              time_now_q;
-  logic  [BACK_W-1:0] back_q;
+  // from the time base instead.
+  logic                front_bypass_q;
+  logic                front_far_q;
+  logic                front_exact_q;
+  time_t               front_exact_time_q;
+  time_t               front_anchor_q;
+  logic   [BACK_W-1:0] front_back_q;
+  logic                job_bypass_q;
+  logic                job_far_q;
+  time_t               job_anchor_q;
+  logic   [BACK_W-1:0] job_back_q;
+  time_t               time_now_q;
+  cycle_t              front_lag;
+  cycle_t              job_lag;
+
+  assign front_lag = now - front_pick;
+  assign job_lag   = now - job_request;
 
   always_ff @(posedge clk) begin
-    bypass_q   <= req_cycle == now;
-    far_q      <= 32'(lag) >= DEPTH - 1;
-    time_now_q <= time_now;
-    back_q     <= BACK_W'(lag[LAG_W-1:0]) * BACK_W'(time_inc);
-    rsp_cycle  <= req_cycle;
+    time_now_q         <= time_now;
+    front_cycle        <= front_pick;
+    front_inc          <= front_change ? change_inc_q[0] : inc_front_q;
+    front_exact_q      <= front_change;
+    front_exact_time_q <= change_time_q[0];
+    front_bypass_q     <= front_pick == now;
+    front_far_q        <= 32'(front_lag) >= DEPTH - 1;
+    front_anchor_q     <= front_anchor_time;
+    front_back_q       <= BACK_W'(LAG_W'(front_anchor_cycle - front_pick)) * BACK_W'(inc_front_q);
+    job_bypass_q       <= job_request == now;
+    job_far_q          <= 32'(job_lag) >= DEPTH - 1;
+    job_anchor_q       <= job_anchor_time;
+    job_back_q         <= BACK_W'(LAG_W'(job_anchor_cycle - job_request)) * BACK_W'(job_inc);
   end
 
   always_comb begin
-    rsp_time = fine_data;
-    if (bypass_q) begin
-      rsp_time = time_now_q;
-    end else if (far_q) begin
-      rsp_time = time_now_q - TIME_W'(back_q);
+    front_time = front_data;
+    if (front_exact_q) begin
+      front_time = front_exact_time_q;
+    end else if (front_bypass_q) begin
+      front_time = time_now_q;
+    end else if (front_far_q) begin
+      front_time = front_anchor_q - TIME_W'(front_back_q);
+    end
+
+    job_time = job_data;
+    if (job_bypass_q) begin
+      job_time = time_now_q;
+    end else if (job_far_q) begin
+      job_time = job_anchor_q - TIME_W'(job_back_q);
     end
   end
 
