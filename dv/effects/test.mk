@@ -1,3 +1,14 @@
 # ============================================================================
 # test.mk : command effect-cycle, refill and release-time tests of the top
 # ============================================================================
+EFFECT_TOP_TB := $(BUILD)/top/reduced/Vnmt_top_tb
+
+EFFECT_TESTS := test-top-effect-decision
+.PHONY: $(EFFECT_TESTS)
+TESTS += $(EFFECT_TESTS)
+
+# ----------------------------------------------------------------------------
+# Command effect cycle and the decision of the same cycle
+# ----------------------------------------------------------------------------
+test-top-effect-decision: $(EFFECT_TOP_TB)
+	$(call top_run,reduced,effect_decision,olivine,511)
