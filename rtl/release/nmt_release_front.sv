@@ -69,7 +69,11 @@ module nmt_release_front
   logic        [  FRONT_HISTORY:0] shift;
   logic                            target_keep;
   logic        [FRONT_HISTORY-1:0] ahead;
+
+  // A dropped change is for the checker.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                            change_lost;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign target_new    = !history_valid_q[0] || (front_cycle != history_cycle_q[0]);
   assign target_change = !history_valid_q[0] || (time_inc != history_inc_q[0]);
