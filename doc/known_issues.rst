@@ -266,6 +266,8 @@ runs in make test and is reported there without failing the run.
        synth-unit-release (the unit without the list engine, reduced size)
        gives 174,346 cells and 12,486 flops with worst setup slack +188.6 ps
        at 425 MHz (from push_group to push_ready), against -10.4 ps before.
+       These figures were taken before the list time kept an increment with
+       each kept cycle, and make synth-unit-release has not been run since.
        The list-time step and the multiply of the time history of nmt_sched
        are not timed, because make synth-unit-release does not hold them.
    * - Release routes not covered
