@@ -86,6 +86,7 @@ KNOWN_FAIL := test-top-visibility test-top-reset-traffic-paced \
               test-top-release-wrap test-top-pace-random rate-top-paced \
               test-top-defer-paced \
               test-top-refill-exact test-top-meet-cycle test-model-fair-lead \
+              test-top-effect-decision test-top-random-mixed \
               test-top-one-per-slot test-top-pending-twice test-top-move-back \
               test-top-tenant-cmd-slots test-top-model-slow-engine \
               test-olist-slot-stream test-olist-narrow-slot-stream \

@@ -119,6 +119,23 @@ runs in make test and is reported there without failing the run.
        refill outcome lists it one slot after the class's previous decision,
        and none meets an event, a refill outcome and a release in its own
        cycle. They need overlapping decisions. Every grant matches the model.
+   * - test-top-effect-decision
+     - Fails because its case is never reached. The sequencer applies a
+       command on quiet tables over many cycles from its effect cycle E and
+       issues no decision in E itself, so no round of the sweep (class
+       resumed 6 cycles before to 6 cycles after E) meets a decision in the
+       effect cycle of its remove, flush, move or class change. When the
+       class resumes at or before E, the first decision comes 50 to 95
+       cycles after E. Every grant matches the model, and no removed,
+       flushed or moved head and no reconfigured tenant is granted against
+       its command.
+   * - test-top-random-mixed
+     - Fails on seed birch, which breaks the fluid-share bound once: flow
+       2542 of tenant 9 leads its fluid share by 9,316.7 bytes at grant
+       1,436, 100.7 bytes past one maximum frame. Every grant of the run
+       matches the model. The cause of the lead has not been traced, and it
+       is not known whether it is the case of the row "Fairness with
+       intermittent queues". Seed amber passes.
    * - test-top-one-per-slot
      - Fails, because decisions do not issue at one per slot yet. On the
        model build (the reduced top with the behavioural engine model) the
