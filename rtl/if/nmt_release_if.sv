@@ -25,7 +25,7 @@ interface nmt_release_if (
   // No release outside the queue is visible before this cycle
   cycle_t                         horizon;
 
-  // Logical cycle of the client, its time base and the time increment
+  // Logical cycle of the client, its time base and the increment after it
   cycle_t                         front_cycle;
   time_t                          front_time;
   logic          [TIME_INC_W-1:0] time_inc;
