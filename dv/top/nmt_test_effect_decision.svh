@@ -101,6 +101,7 @@ class nmt_test_effect_decision extends nmt_cmd_test_base;
     int unsigned  grant_from;
     int unsigned  cls;
     bit           in_effect;
+    string        note;
     string        what;
 
     what = $sformatf("%s, aimed offset %0d", kind.name(), aim);
@@ -166,6 +167,8 @@ class nmt_test_effect_decision extends nmt_cmd_test_base;
     check_round(kind, what, grant_from, effect, in_effect);
     if (in_effect) met[kind]++;
     offsets_seen[kind] = {offsets_seen[kind], $sformatf(" %0d", effect - first_decision)};
+    note               = "";
+    if (in_effect) note = ", decision in the effect cycle";
     nmt_tb_log::info($sformatf(
                      "%s: doorbell %0d, effect %0d, resume seen %0d, first decision %0d%s",
                      what,
@@ -173,7 +176,7 @@ class nmt_test_effect_decision extends nmt_cmd_test_base;
                      effect,
                      resume,
                      first_decision,
-                     in_effect ? ", decision in the effect cycle" : ""
+                     note
                      ));
 
     // State for the next round
