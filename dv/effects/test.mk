@@ -3,7 +3,8 @@
 # ============================================================================
 EFFECT_TOP_TB := $(BUILD)/top/reduced/Vnmt_top_tb
 
-EFFECT_TESTS := test-top-effect-decision
+EFFECT_TESTS := test-top-effect-decision test-top-readd-after-pending \
+                test-top-release-slew
 .PHONY: $(EFFECT_TESTS)
 TESTS += $(EFFECT_TESTS)
 
@@ -12,3 +13,15 @@ TESTS += $(EFFECT_TESTS)
 # ----------------------------------------------------------------------------
 test-top-effect-decision: $(EFFECT_TOP_TB)
 	$(call top_run,reduced,effect_decision,olivine,511)
+
+# ----------------------------------------------------------------------------
+# Release time across a slew of the time increment
+# ----------------------------------------------------------------------------
+test-top-release-slew: $(EFFECT_TOP_TB)
+	$(call top_run,reduced,release_slew,rutile,514)
+
+# ----------------------------------------------------------------------------
+# Commands after a pending removal
+# ----------------------------------------------------------------------------
+test-top-readd-after-pending: $(EFFECT_TOP_TB)
+	$(call top_run,reduced,effect_readd,sphene,513)
