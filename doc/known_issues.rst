@@ -119,6 +119,23 @@ runs in make test and is reported there without failing the run.
        refill outcome lists it one slot after the class's previous decision,
        and none meets an event, a refill outcome and a release in its own
        cycle. They need overlapping decisions. Every grant matches the model.
+   * - test-top-effect-decision
+     - Fails because its case is never reached. The sequencer applies a
+       command on quiet tables over many cycles from its effect cycle E and
+       issues no decision in E itself, so no round of the sweep (class
+       resumed 6 cycles before to 6 cycles after E) meets a decision in the
+       effect cycle of its remove, flush, move or class change. When the
+       class resumes at or before E, the first decision comes 50 to 95
+       cycles after E. Every grant matches the model, and no removed,
+       flushed or moved head and no reconfigured tenant is granted against
+       its command.
+   * - test-top-random-mixed
+     - Fails on seed birch, which breaks the fluid-share bound once: flow
+       2542 of tenant 9 leads its fluid share by 9,316.7 bytes at grant
+       1,436, 100.7 bytes past one maximum frame. Every grant of the run
+       matches the model. The cause of the lead has not been traced, and it
+       is not known whether it is the case of the row "Fairness with
+       intermittent queues". Seed amber passes.
    * - test-top-one-per-slot
      - Fails, because decisions do not issue at one per slot yet. On the
        model build (the reduced top with the behavioural engine model) the
@@ -214,14 +231,18 @@ runs in make test and is reported there without failing the run.
      - The sequencer may apply an input long after its logical cycle, and the
        release routes need the time base of that cycle. The last 2,048
        cycles are kept, and an older cycle's time is counted back from the
-       present with the time increment, which is exact only while the
-       increment has not changed since that cycle. The release list follows
-       the scheduler's logical cycle, with the exact time of the last 16
-       cycles it was given and steps of powers of two of the increment across
-       gaps. A slew of the increment inside a lag of more than 16 given
-       cycles, or of more than 2,047 cycles for a job, can therefore place a
-       due cycle or a release time wrongly. An assertion bounds the lag at
-       2^24 cycles.
+       first change of the time increment after it, or from the present,
+       with the increment in force up to there. Up to 16 increment changes
+       that the release list has not yet been given are kept, and the
+       release list follows the scheduler's logical cycle with every one of
+       them among its cycles, so its power-of-two steps across gaps take the
+       increment in force there. A due cycle or a release time is therefore
+       exact unless more than 16 increment changes fall within the lag of the
+       release list behind the present, or more than 16 lie ahead of its list
+       time, and an assertion fails in either case. A bounded store of
+       changes is the limit of the sequencer, which can lag the clock by any
+       number of cycles up to the 2^24 that an assertion allows. The
+       real-time paths of the Normanton-TM Scheduler Design keep no lag.
    * - Command unit file size
      - nmt_sched_cmd.sv holds about 700 lines of logic after the flush walk
        was split off (nmt_sched_cmd_flush.sv), and nmt_ctl.sv about 910
@@ -267,6 +288,8 @@ runs in make test and is reported there without failing the run.
        synth-unit-release (the unit without the list engine, reduced size)
        gives 174,346 cells and 12,486 flops with worst setup slack +188.6 ps
        at 425 MHz (from push_group to push_ready), against -10.4 ps before.
+       These figures were taken before the list time kept an increment with
+       each kept cycle, and make synth-unit-release has not been run since.
        The list-time step and the multiply of the time history of nmt_sched
        are not timed, because make synth-unit-release does not hold them.
    * - Release routes not covered

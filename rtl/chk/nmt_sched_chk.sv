@@ -15,7 +15,10 @@ module nmt_sched_chk
     input logic        take_decision,
     input logic        take_command,
     input logic        caught_up,
+    input logic        apply_soon,
+    input logic        apply_valid,
     input logic        apply_hold,
+    input cycle_t      now,
     input logic        configure_same_class,
     input logic        deferral_taken,
     input logic        event_lookup,
@@ -170,6 +173,17 @@ module nmt_sched_chk
   assert property (@(posedge clk) disable iff (!rst_n) !(take_decision && take_command))
   else $error("command and decision started in one cycle");
 
+  // The command of an effect cycle is applied ahead of that cycle's decision,
+  // so no decision issues in the cycle in which a command is queued.
+  a_command_warned :
+  assert property (@(posedge clk) disable iff (!rst_n) apply_valid |-> $past(apply_soon))
+  else $error("command effect offered without its warning");
+
+  a_decision_after_command :
+  assert property (@(posedge clk) disable iff (!rst_n) take_decision |-> !(apply_valid &&
+      !apply_hold))
+  else $error("decision issued in the effect cycle of a command");
+
   a_hold_in_walk :
   assert property (@(posedge clk) disable iff (!rst_n) !init_done |-> apply_hold)
   else $error("command effect offered a slot during the walk");
@@ -271,6 +285,24 @@ module nmt_sched_chk
   a_hold_single :
   assert property (@(posedge clk) disable iff (!rst_n) hold_take |-> !hold_open)
   else $error("event lane held a second refill entry");
+
+  // No refill outcome due at or before a decision's cycle is still unformed.
+  function automatic logic outcome_owed();
+    logic found;
+    found = 1'b0;
+    for (int unsigned index = 0; index < REFILL_DEPTH; index++) begin
+      if (refill_valid[index] && !(refill_filled[index] && refill_void[index]) && cycle_le(
+              refill_entry[index].start + cycle_t'(N_REF), now
+          )) begin
+        found = 1'b1;
+      end
+    end
+    return found;
+  endfunction
+
+  a_decision_after_outcomes :
+  assert property (@(posedge clk) disable iff (!rst_n) take_decision |-> !outcome_owed())
+  else $error("decision issued ahead of a refill outcome due at or before its cycle");
 
   a_decision_tenant_settled :
   assert property (@(posedge clk) disable iff (!rst_n) class_result |-> !in_flight(
@@ -574,7 +606,10 @@ bind nmt_sched nmt_sched_chk u_sched_chk (
     .take_decision       (take_decision),
     .take_command        (take_command),
     .caught_up           (caught_up),
+    .apply_soon          (ctl.apply_soon),
+    .apply_valid         (ctl.apply_valid),
     .apply_hold          (ctl.apply_hold),
+    .now                 (now_q),
     .configure_same_class(configure_same_class),
     .deferral_taken      (deferral_taken),
     .event_lookup        (lane_lookup),

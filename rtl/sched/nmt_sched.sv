@@ -244,6 +244,18 @@ module nmt_sched
 
   assign command_head = queued_command_t'(command_out);
 
+  // A command reaches the queue output only in the cycle after its effect
+  // cycle, so the warning of the cycle before holds the decision of E.
+  logic command_arriving_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      command_arriving_q <= 1'b0;
+    end else begin
+      command_arriving_q <= ctl.apply_soon;
+    end
+  end
+
   // A moved flow to be placed in its new tenant as the command ends
   logic cmd_place;
 
@@ -636,7 +648,7 @@ module nmt_sched
   assign event_due = evq.event_valid && cycle_le(evq.event_head.due, now_q);
   assign outcome_due = outcome_valid && cycle_le(outcome_head.due, now_q);
   assign command_due = command_valid && cycle_le(command_head.due, now_q);
-  assign caught_up = !event_due && !outcome_due && !command_due &&
+  assign caught_up = !event_due && !outcome_due && !command_due && !command_arriving_q &&
       !evq.event_arriving && !release_due && !cycle_le(
       release_bound, now_q
   );
@@ -767,8 +779,9 @@ module nmt_sched
   // Logical cycle and its time base
   // --------------------------------------------------------------------------
   // The release list follows the oldest job in hand, or the oldest input
-  // waiting. A job that reads the time base of its own cycle takes it from a
-  // second history, asked in the cycle the job is taken.
+  // waiting, late refill outcomes included. A job that reads the time base
+  // of its own cycle takes it from a second read of the history, asked in
+  // the cycle the job is taken.
   cycle_t                     front_request;
   cycle_t                     front_cycle;
   time_t                      front_time;
@@ -798,26 +811,14 @@ module nmt_sched
       if (command_due && cycle_le(command_head.due, front_request)) begin
         front_request = command_head.due;
       end
+      if (refill_late && cycle_le(refill_late_due, front_request)) begin
+        front_request = refill_late_due;
+      end
     end
     if (lane_busy && cycle_le(lane_time, front_request)) begin
       front_request = lane_time;
     end
   end
-
-  nmt_sched_release_time u_past (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .now      (now_q),
-      .time_now (regs.time_now),
-      .time_inc (regs.time_inc),
-      .req_cycle(front_request),
-      .rsp_cycle(front_cycle),
-      .rsp_time (front_time)
-  );
-
-  assign rel.front_cycle = front_cycle;
-  assign rel.front_time  = front_time;
-  assign rel.time_inc    = regs.time_inc;
 
   always_comb begin
     job_request = now_q;
@@ -828,19 +829,27 @@ module nmt_sched
     end
   end
 
-  // The cycle answer of the job history is not needed.
-  /* verilator lint_off PINCONNECTEMPTY */
-  nmt_sched_release_time u_job_time (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .now      (now_q),
-      .time_now (regs.time_now),
-      .time_inc (regs.time_inc),
-      .req_cycle(job_request),
-      .rsp_cycle(),
-      .rsp_time (job_time_base)
+  // The release list steps from each of its cycles with the increment that
+  // follows that cycle, which this history gives with the cycle.
+  logic [TIME_INC_W-1:0] front_inc;
+
+  nmt_sched_release_time u_past (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .now          (now_q),
+      .time_now     (regs.time_now),
+      .time_inc     (regs.time_inc),
+      .front_request(front_request),
+      .front_cycle  (front_cycle),
+      .front_time   (front_time),
+      .front_inc    (front_inc),
+      .job_request  (job_request),
+      .job_time     (job_time_base)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign rel.front_cycle = front_cycle;
+  assign rel.front_time  = front_time;
+  assign rel.time_inc    = front_inc;
 
   // Requests
   // --------------------------------------------------------------------------
@@ -1426,8 +1435,10 @@ module nmt_sched
       (state_q == SQ_DC_RESULT) || (state_q == SQ_DC_TENANT) || (state_q == SQ_DC_GRANT) ||
       (state_q == SQ_DC_CHARGE);
 
-  assign command_slot = slot_open && !decision_in_hand && (seq_command || command_due);
+  assign command_slot = slot_open && !decision_in_hand &&
+      (seq_command || command_due || command_arriving_q);
   assign decision_held = slot_open && !decision_in_hand && !seq_command && !command_due &&
+      !command_arriving_q &&
       (!caught_up || refill_late || seq_job_q || lane_busy || tie_push || tie_hold_q);
   assign pending_full_slot = init_done && pending_full && drain_found && root.take_valid &&
       evq.grant_room;
