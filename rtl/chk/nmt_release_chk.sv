@@ -19,6 +19,7 @@ module nmt_release_chk
     input release_kind_e push_kind,
     input entry_id_t     push_id,
     input release_time_t push_time,
+    input key_t          push_stamp,
     /* verilator lint_off UNUSEDSIGNAL */
     input time_t         front_time,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -181,9 +182,18 @@ module nmt_release_chk
   // --------------------------------------------------------------------------
   // Order of removals and engine answers
   // --------------------------------------------------------------------------
-  release_entry_t expected   [GROUPS][$];
+  // A removal is compared with the one before only when its entry was pushed
+  // before that one left, because only entries listed together lie within
+  // 2^23 ns of one time base. An entry pushed after a removal was ahead of
+  // the time base at its push, and the removed entry was due before, so
+  // a_push_ahead and a_removal_due order those two.
+  release_entry_t expected        [GROUPS][$];
   release_entry_t last_taken;
+  key_t           live_stamp;
   logic           have_taken;
+  logic           listed_together;
+
+  assign listed_together = have_taken && key_lt(best_entry.key, live_stamp);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -191,10 +201,11 @@ module nmt_release_chk
       for (int g = 0; g < GROUPS; g++) expected[g].delete();
     end else begin
       if (pop_en) begin
-        assert (!have_taken || entry_before(last_taken, best_entry))
+        assert (!listed_together || entry_before(last_taken, best_entry))
         else $error("nmt_release_chk: removal out of list order");
         have_taken <= 1'b1;
         last_taken <= best_entry;
+        live_stamp <= push_stamp + KEY_W'(push_fire);
         expected[pop_group].push_back(best_entry);
       end
       if (rsp_valid) begin
@@ -234,6 +245,7 @@ bind nmt_release_core nmt_release_chk #(
     .push_kind  (bus.push_kind),
     .push_id    (bus.push_id),
     .push_time  (bus.push_time),
+    .push_stamp (stamp_q),
     .front_time (bus.front_time),
     .rel_valid  (bus.rel_valid),
     .rel_ready  (bus.rel_ready),
