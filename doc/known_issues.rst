@@ -192,8 +192,13 @@ runs in make test and is reported there without failing the run.
      - The event checks learn that a flow became free when the sequencer
        applies the remove or flush, and for a pending removal at its
        post-grant event or release. Under load this can be well after the
-       logical cycle, so an event or command on that flow in between sees
-       it as still added or pending. An event of a waiting flow whose
+       logical cycle, so an event on that flow in between sees it as still
+       added or pending. A remove posts its result only once the sequencer
+       has applied it, so the next command sees a flow that the remove made
+       free as free. A removal that waits for a post-grant event or a
+       release is seen as ended by commands only when the sequencer applies
+       that input, so a command in between still finds the removal pending.
+       An event of a waiting flow whose
        removal is pending is dropped with ERR_EVT_FLOW, where the
        specification coalesces an unflagged event and gives
        ERR_EVT_UNEXPECTED for a post-grant one. A flushed flow is seen as

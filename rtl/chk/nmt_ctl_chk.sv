@@ -153,26 +153,47 @@ module nmt_ctl_chk
   // --------------------------------------------------------------------------
   // Results and effects
   // --------------------------------------------------------------------------
-  // A flush posts its result after the scheduler's walk, with the time of
-  // its effect cycle.
-  logic [31:0] flush_time;
+  // A flush posts its result after the scheduler's walk, and a remove after
+  // the scheduler's note of the flow, each with the time of its effect cycle.
+  localparam int unsigned REMOVE_RESULT_LIMIT = 256;
+
+  logic               held_op;
+  logic               held_result;
+  logic        [31:0] held_time;
+  int unsigned        remove_age;
+
+  assign held_op = (apply_op == CMD_FLUSH_TENANT) || (apply_op == CMD_REMOVE_FLOW);
+  assign held_result = (result.status == CMD_OK) &&
+      ((result.opcode == CMD_FLUSH_TENANT) || (result.opcode == CMD_REMOVE_FLOW));
 
   always_ff @(posedge clk) begin
-    if (apply_valid && !apply_hold && (apply_op == CMD_FLUSH_TENANT)) begin
-      flush_time <= time_ns;
+    if (apply_valid && !apply_hold) begin
+      held_time <= time_ns;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || result_valid) begin
+      remove_age <= 0;
+    end else if ((apply_valid && !apply_hold && (apply_op == CMD_REMOVE_FLOW)) ||
+                 (remove_age != 0)) begin
+      remove_age <= remove_age + 1;
     end
   end
 
   a_result_time :
   assert property (@(posedge clk) disable iff (!rst_n)
-      result_valid && (result.opcode != CMD_FLUSH_TENANT) |-> result_time == time_ns)
+      result_valid && !held_result |-> result_time == time_ns)
   else $error("result time is not the time of the effect cycle");
 
-  a_flush_time :
+  a_held_time :
   assert property (@(posedge clk) disable iff (!rst_n)
-      result_valid && (result.opcode == CMD_FLUSH_TENANT) && (result.status == CMD_OK) |->
-      result_time == flush_time)
-  else $error("flush result time is not the time of its effect cycle");
+      result_valid && held_result |-> result_time == held_time)
+  else $error("flush or remove result time is not the time of its effect cycle");
+
+  a_remove_result_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n) remove_age <= REMOVE_RESULT_LIMIT)
+  else $error("remove result more than %0d cycles after its effect", REMOVE_RESULT_LIMIT);
 
   a_refused :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -191,7 +212,7 @@ module nmt_ctl_chk
 
   a_apply_result :
   assert property (@(posedge clk) disable iff (!rst_n)
-      apply_valid && !apply_hold && (apply_op != CMD_FLUSH_TENANT) |-> result_valid)
+      apply_valid && !apply_hold && !held_op |-> result_valid)
   else $error("effect without its result");
 
   // The weight is the smallest w with w x w^-1 at least 2^32.

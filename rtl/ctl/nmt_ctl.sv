@@ -230,7 +230,8 @@ module nmt_ctl
   logic                 attempt;
   logic                 complete;
   logic                 flush_wait_q;
-  logic     [     31:0] flush_time_q;
+  logic                 remove_wait_q;
+  logic     [     31:0] effect_time_q;
   cmd_op_e              opcode;
   logic     [     31:0] args          [CMD_ARGS];
 
@@ -344,7 +345,8 @@ module nmt_ctl
     end
   end
 
-  assign stale   = (age == AGE_W'(AGE_HELD)) && sigma_moved[N_VIS-1] && !flush_wait_q;
+  assign stale   = (age == AGE_W'(AGE_HELD)) && sigma_moved[N_VIS-1] && !flush_wait_q &&
+      !remove_wait_q;
   assign restart = stale;
 
   // --------------------------------------------------------------------------
@@ -736,34 +738,60 @@ module nmt_ctl
   // Effect
   // --------------------------------------------------------------------------
   logic        applies;
+  logic        applied;
+  logic        updated;
+  logic        flush_done;
+  logic        remove_noted;
   cmd_status_e status_final;
 
   assign status_final = fast ? (traits.defined ? CMD_OK : CMD_ERR_OPCODE) : status_q;
   assign applies = (status_final == CMD_OK) && traits.built && (opcode != CMD_NOP) && !own_move;
   assign attempt = effect_cycle && !stale;
+  assign applied = ctl.apply_valid && !ctl.apply_hold;
 
   // A flush takes effect at E and posts its result, with the time of E, once
-  // the scheduler has walked the tenant's flows.
+  // the scheduler has walked the tenant's flows. A remove does the same once
+  // the scheduler has reported the flow free or pending, because only the
+  // scheduler knows whether it was in service or waiting at E, and the next
+  // command must read that outcome.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      flush_wait_q <= 1'b0;
-    end else if (ctl.apply_valid && !ctl.apply_hold && (opcode == CMD_FLUSH_TENANT)) begin
-      flush_wait_q <= 1'b1;
-      flush_time_q <= csr.time_now[TIME_FRAC_W+:32];
-    end else if (flush_wait_q && !ctl.flush_busy) begin
-      flush_wait_q <= 1'b0;
+      flush_wait_q  <= 1'b0;
+      remove_wait_q <= 1'b0;
+    end else begin
+      if (applied && (opcode == CMD_FLUSH_TENANT)) begin
+        flush_wait_q <= 1'b1;
+      end else if (flush_done) begin
+        flush_wait_q <= 1'b0;
+      end
+      if (applied && (opcode == CMD_REMOVE_FLOW)) begin
+        remove_wait_q <= 1'b1;
+      end else if (remove_noted) begin
+        remove_wait_q <= 1'b0;
+      end
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (applied) begin
+      effect_time_q <= csr.time_now[TIME_FRAC_W+:32];
+    end
+  end
+
+  assign flush_done   = flush_wait_q && !ctl.flush_busy;
+  assign remove_noted = remove_wait_q && note_take && (ctl.note_flow == ids.flow);
+
   always_comb begin
     if (applies && (opcode == CMD_FLUSH_TENANT)) begin
-      complete = flush_wait_q && !ctl.flush_busy;
+      complete = flush_done;
+    end else if (applies && (opcode == CMD_REMOVE_FLOW)) begin
+      complete = remove_noted;
     end else begin
       complete = attempt && !(applies && ctl.apply_hold);
     end
   end
 
-  assign ctl.apply_valid = attempt && applies && !flush_wait_q;
+  assign ctl.apply_valid = attempt && applies && !flush_wait_q && !remove_wait_q;
   assign ctl.apply_op = opcode;
   assign ctl.apply_flow = ids.flow;
   assign ctl.apply_tenant = (names_flow(
@@ -779,14 +807,16 @@ module nmt_ctl
   assign ctl.apply_pace_inv_rate = inv_rate;
 
   // Shadow updates
-  // A removed flow is held as pending until the scheduler reports it free,
-  // because only the scheduler knows whether it was in service or waiting.
-  assign effect_flow = complete && applies &&
+  // Every command but a flush updates the shadows at E. A removed flow is
+  // written as pending and rewritten by the scheduler's note before the
+  // remove completes.
+  assign updated = (opcode == CMD_FLUSH_TENANT) ? flush_done : applied;
+  assign effect_flow = updated &&
       ((opcode == CMD_ADD_FLOW) || (opcode == CMD_REMOVE_FLOW) ||
        (opcode == CMD_SET_FLOW_WEIGHT) || (opcode == CMD_MOVE_FLOW));
-  assign effect_tenant = complete && applies && (opcode != CMD_SET_FLOW_RATE) &&
+  assign effect_tenant = updated && (opcode != CMD_SET_FLOW_RATE) &&
       (opcode != CMD_SET_TENANT_RATE);
-  assign effect_class = complete && applies &&
+  assign effect_class = updated &&
       ((opcode == CMD_CFG_TENANT) || (opcode == CMD_SET_TENANT_WEIGHT));
 
   always_comb begin
@@ -836,7 +866,7 @@ module nmt_ctl
     if (!rst_n) begin
       move_tail_q <= 1'b0;
     end else begin
-      move_tail_q <= complete && applies && (opcode == CMD_MOVE_FLOW);
+      move_tail_q <= updated && (opcode == CMD_MOVE_FLOW);
     end
   end
 
@@ -865,14 +895,16 @@ module nmt_ctl
   // Results
   // --------------------------------------------------------------------------
   logic        refused;
+  logic        result_held;
   cmd_result_t result;
 
+  assign result_held         = flush_wait_q || remove_wait_q;
   assign result.opcode       = opcode;
   assign result.status       = status_final;
   assign refused             = complete && (status_final != CMD_OK);
   assign csr.result_valid    = complete;
   assign csr.result          = result;
-  assign csr.result_time     = flush_wait_q ? flush_time_q : csr.time_now[TIME_FRAC_W+:32];
+  assign csr.result_time     = result_held ? effect_time_q : csr.time_now[TIME_FRAC_W+:32];
   assign csr.command_refused = refused;
 
   always_comb begin

@@ -321,18 +321,19 @@ module nmt_sched_cmd
 
         CS_PRODUCT: state_q <= CS_CHOOSE;
 
-        // A flow that is already free or leaving changes nothing. A removed
-        // flow that is free at E is reported at once, so that the command
-        // unit can take the next command on it.
+        // A flow that is already free or leaving changes nothing. Every
+        // remove reports at once whether the flow is free at E or has its
+        // removal pending, because the command unit posts the remove's
+        // result and takes the next command only then.
         CS_CHOOSE: begin
-          if (!flow_status_q.added || flow_status_q.remove_pending) begin
+          if ((cmd_op == CMD_REMOVE_FLOW) && !note_room) begin
+            state_q <= CS_CHOOSE;
+          end else if (!flow_status_q.added || flow_status_q.remove_pending) begin
             state_q <= CS_DONE;
           end else begin
             unique case (cmd_op)
               CMD_REMOVE_FLOW: begin
-                if (!flow_busy && !note_room) begin
-                  state_q <= CS_CHOOSE;
-                end else if (flow_listed) begin
+                if (flow_listed) begin
                   state_q <= CS_FLOW_EXTRACT;
                 end else if (flow_head) begin
                   state_q <= CS_DEQ;
@@ -784,9 +785,9 @@ module nmt_sched_cmd
   // --------------------------------------------------------------------------
   // Notes
   // --------------------------------------------------------------------------
-  // A note is of a flow made free, or of a flushed flow whose removal is
-  // pending. Sequencer jobs are serial, so a command and the event path
-  // never post in one cycle.
+  // A note is of a flow made free, or of a removed or flushed flow whose
+  // removal is pending. Sequencer jobs are serial, so a command and the
+  // event path never post in one cycle.
   typedef struct packed {
     logic           free;
     flow_id_t flow;
@@ -803,16 +804,19 @@ module nmt_sched_cmd
   /* verilator lint_on UNUSEDSIGNAL */
   logic                             note_empty;
 
-  assign own_note = ((state_q == CS_CHOOSE) && (cmd_op == CMD_REMOVE_FLOW) &&
-      flow_status_q.added && !flow_status_q.remove_pending && !flow_busy && note_in_ready) ||
+  logic                             remove_free;
+
+  assign remove_free = !flow_status_q.added || (!flow_status_q.remove_pending && !flow_busy);
+  assign own_note = ((state_q == CS_CHOOSE) && (cmd_op == CMD_REMOVE_FLOW) && note_in_ready) ||
       flush_note_valid;
   assign note_room = note_in_ready;
   assign note_push = own_note || event_note_valid;
 
   always_comb begin
-    note_in.free = 1'b1;
+    note_in.free = remove_free;
     note_in.flow = cmd_flow;
     if (event_note_valid) begin
+      note_in.free = 1'b1;
       note_in.flow = event_note_flow;
     end else if (state_q == CS_FLUSH) begin
       note_in.free = flush_note_free;
