@@ -34,6 +34,10 @@ interface nmt_ctl_if;
   class_id_t                 listing_class;
   logic        [       31:0] listing_lag;
 
+  // Classes with a listed tenant once the tenant of a decision in flight
+  // has left its class
+  logic        [CLASSES-1:0] alarm_listed;
+
   // Scheduler walk finished
   logic                      sched_init_done;
 
@@ -59,6 +63,7 @@ interface nmt_ctl_if;
       input listing_valid,
       input listing_class,
       input listing_lag,
+      input alarm_listed,
       input sched_init_done
   );
 
@@ -84,6 +89,7 @@ interface nmt_ctl_if;
       output listing_valid,
       output listing_class,
       output listing_lag,
+      output alarm_listed,
       output sched_init_done
   );
 
@@ -109,6 +115,7 @@ interface nmt_ctl_if;
       input listing_valid,
       input listing_class,
       input listing_lag,
+      input alarm_listed,
       input sched_init_done
   );
 

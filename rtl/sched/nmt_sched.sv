@@ -1657,6 +1657,18 @@ module nmt_sched
   assign ctl.listing_lag = now_q - ((seq_listing || cmd_join) ? job_time_q : lane_time) +
       cycle_t'(1);
 
+  // The tenant of a decision leaves its class at the decision, and the class
+  // count follows at the tenant-list answer, so the alarm leaves it out in
+  // between.
+  logic decision_open;
+
+  assign decision_open = dc_pending_q && !dc_answered_q;
+
+  for (genvar index = 0; index < CLASSES; index++) begin : g_alarm_listed
+    assign ctl.alarm_listed[index] = class_count_q[index] >
+        class_count_t'(decision_open && (class_q == class_id_t'(index)));
+  end
+
   // --------------------------------------------------------------------------
   // Checker views
   // --------------------------------------------------------------------------
