@@ -204,12 +204,17 @@ runs in make test and is reported there without failing the run.
        ERR_EVT_UNEXPECTED for a post-grant one. A flushed flow is seen as
        removed only when the walk reaches it.
    * - Starvation alarm limits
-     - The alarm counts a class from the logical cycle in which its first
-       tenant was listed, but the cycles between the decision that takes a
-       class's last tenant and the class count falling (about 20) are still
-       counted, so a limit below about 25 cycles can see them. A listing
-       whose lag already exceeds the limit raises the alarm in its first
-       counted cycle rather than at its logical cycle.
+     - The age count follows the decision timeline, and the tenant taken by
+       a decision leaves its class's count at the decision. The sequencer
+       applies a class's first listing some cycles after the listing's
+       logical cycle and issues no decision in between, so the count is
+       made up when the listing is applied. When the limit falls inside
+       that lag, the alarm rises in the cycle in which the listing is
+       applied, late by the rest of the lag. A remove, move, flush or class
+       change can take a class's last tenant out at E, which the sequencer
+       also applies later, so an alarm of that class that falls due in
+       between waits until the command has been applied and rises only if
+       the class still waits.
    * - Release times of lagging jobs
      - The sequencer may apply an input long after its logical cycle, and the
        release routes need the time base of that cycle. The last 2,048

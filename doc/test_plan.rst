@@ -346,6 +346,15 @@ test-vtime-wrap       nmt_vtime with virtual times and tags preset near the
                       2^48 wrap: old tags behind by more than 2^22 + 1 units
                       give S = V_p, leads below it give S = F, and rebase leads
                       follow the same rule. Not yet written
+test-ctl-alarm        nmt_ctl_alarm over 200,000 cycles of eight classes
+                      against the age count of the block specification,
+                      section 9.2, with pauses, decisions, first listings that
+                      the scheduler applies up to 90 cycles late and commands
+                      that can take a class's last tenant out. Each pulse is
+                      expected in the cycle in which the count reaches the
+                      limit, or, when the scheduler has not yet applied that
+                      listing or command, in the first cycle after it in
+                      which the class still waits
 test-evt-classify     Event classification of nmt_evt against a flow-state
                       model over 30,000 cycles on 256 flows: events in 80% of
                       cycles on hot flows across the table rows, bad ids,

@@ -915,8 +915,34 @@ module nmt_ctl
   // --------------------------------------------------------------------------
   // Starvation alarm
   // --------------------------------------------------------------------------
-  logic [       31:0] age_limit_seen   [CLASSES];
-  logic [CLASSES-1:0] age_limit_change;
+  logic      [       31:0] age_limit_seen   [CLASSES];
+  logic      [CLASSES-1:0] age_limit_change;
+  logic                    may_leave;
+  class_id_t               leave_class;
+  logic      [CLASSES-1:0] leave_now;
+  logic      [CLASSES-1:0] leave_pending_q;
+  logic      [CLASSES-1:0] leave_hold;
+
+  // A command may take the last listed tenant out of its class at E, and the
+  // scheduler applies it some cycles later. Until then the class count can
+  // hold cycles that the command has ended.
+  assign may_leave = (opcode == CMD_REMOVE_FLOW) || (opcode == CMD_MOVE_FLOW) ||
+      (opcode == CMD_FLUSH_TENANT) ||
+      ((opcode == CMD_CFG_TENANT) && tenant_state.configured && !same_class);
+  assign leave_class = (opcode == CMD_MOVE_FLOW) ? move_from_state.cls : tenant_state.cls;
+  assign leave_now = (applied && may_leave) ? (CLASSES'(1) << leave_class) : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      leave_pending_q <= '0;
+    end else if (applied) begin
+      leave_pending_q <= leave_pending_q | leave_now;
+    end else if (!ctl.flush_busy) begin
+      leave_pending_q <= '0;
+    end
+  end
+
+  assign leave_hold = leave_pending_q | leave_now;
 
   nmt_ctl_age_limits u_age_limits (
       .clk          (clk),
@@ -930,12 +956,13 @@ module nmt_ctl
       .clk          (clk),
       .rst_n        (rst_n),
       .class_open   (root.class_open),
-      .class_ready  (root.class_ready),
+      .class_listed (ctl.alarm_listed),
       .dec_valid    (root.dec_valid),
+      .dec_class    (root.take_class),
       .listing_valid(ctl.listing_valid),
       .listing_class(ctl.listing_class),
       .listing_lag  (ctl.listing_lag),
-      .dec_class    (root.take_class),
+      .leave_pending(leave_hold),
       .age_limit    (age_limit_seen),
       .alarm        (csr.class_alarm)
   );

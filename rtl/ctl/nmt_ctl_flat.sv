@@ -57,6 +57,7 @@ module nmt_ctl_flat
     input logic                    listing_valid,
     input class_id_t               listing_class,
     input logic      [       31:0] listing_lag,
+    input logic      [CLASSES-1:0] alarm_listed,
 
     output logic             init_done,
     output logic [ERR_W-1:0] error_event
@@ -109,6 +110,7 @@ module nmt_ctl_flat
   assign ctl_bus.listing_valid   = listing_valid;
   assign ctl_bus.listing_class   = listing_class;
   assign ctl_bus.listing_lag     = listing_lag;
+  assign ctl_bus.alarm_listed    = alarm_listed;
 
   // Root
   assign root_bus.class_open     = class_open;
