@@ -51,7 +51,6 @@ module nmt_ctl_flat
 
     // Root and late class listings
     input logic      [CLASSES-1:0] class_open,
-    input logic      [CLASSES-1:0] class_ready,
     input class_id_t               take_class,
     input logic                    dec_valid,
     input logic                    listing_valid,
@@ -114,7 +113,6 @@ module nmt_ctl_flat
 
   // Root
   assign root_bus.class_open     = class_open;
-  assign root_bus.class_ready    = class_ready;
   assign root_bus.take_class     = take_class;
   assign root_bus.dec_valid      = dec_valid;
 
@@ -149,6 +147,7 @@ module nmt_ctl_flat
   assign root_bus.xoff_seen      = '0;
   assign root_bus.cpl_underflow  = 1'b0;
   assign root_bus.class_listed   = '0;
+  assign root_bus.class_ready    = '0;
   assign root_bus.take_valid     = 1'b0;
   assign root_bus.charge_valid   = 1'b0;
   assign root_bus.charge_len     = '0;
@@ -178,8 +177,9 @@ module nmt_ctl_flat
       csr_bus.event_dropped, csr_bus.hazard_stall, csr_bus.decision_wait, csr_bus.pending_full,
       csr_bus.command_slot, root_bus.enable, root_bus.class_enable, root_bus.class_shape,
       root_bus.time_inc, root_bus.xoff_sync, root_bus.xoff_seen, root_bus.cpl_underflow,
-      root_bus.class_listed, root_bus.take_valid, root_bus.charge_valid, root_bus.charge_len,
-      root_bus.cpl_valid, root_bus.cpl_class, root_bus.cpl_bytes, unused_class};
+      root_bus.class_listed, root_bus.class_ready, root_bus.take_valid, root_bus.charge_valid,
+      root_bus.charge_len, root_bus.cpl_valid, root_bus.cpl_class, root_bus.cpl_bytes,
+      unused_class};
 
   nmt_ctl #(
       .NUM_FLOWS   (NUM_FLOWS),

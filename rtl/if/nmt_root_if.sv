@@ -70,7 +70,7 @@ interface nmt_root_if;
 
   modport evt(output cpl_valid, output cpl_class, output cpl_bytes);
 
-  modport ctl(input class_open, input class_ready, input take_class, input dec_valid);
+  modport ctl(input class_open, input take_class, input dec_valid);
 
   modport regs(
       output enable,
