@@ -209,24 +209,32 @@ runs in make test and is reported there without failing the run.
      - The command unit learns that a flow became free when the sequencer
        applies the remove or flush, and for a pending removal at its
        post-grant event or release. Under load this can be well after the
-       logical cycle, so a command on that flow in between sees it as still
-       added or pending. The event checks take a remove or flush at its
-       effect cycle and the end of a pending removal at the post-grant
-       event, but only the sequencer knows whether a flow waits in the
-       release list. A paced flow that is listed or committed head when it
-       is removed or flushed therefore reads as removal-pending until the
-       sequencer applies the remove or the flush walk reaches it, and a
-       waiting flow whose removal is pending reads as pending until the
-       sequencer applies its release. An unflagged event in that time is
-       coalesced and a post-grant event gives ERR_EVT_UNEXPECTED, where the
-       specification gives ERR_EVT_FLOW.
+       logical cycle. A remove posts its result only once the sequencer has
+       applied it, so the next command sees a flow that the remove made free
+       as free. A removal that waits for a post-grant event or a release is
+       seen as ended by commands only when the sequencer applies that input,
+       so a command in between still finds the removal pending. The event
+       checks take a remove or flush at its effect cycle and the end of a
+       pending removal at the post-grant event, but only the sequencer knows
+       whether a flow waits in the release list. A paced flow that is listed
+       or committed head when it is removed or flushed therefore reads as
+       removal-pending until the sequencer applies the remove or the flush
+       walk reaches it, and a waiting flow whose removal is pending reads as
+       pending until the sequencer applies its release. An unflagged event in
+       that time is coalesced and a post-grant event gives
+       ERR_EVT_UNEXPECTED, where the specification gives ERR_EVT_FLOW.
    * - Starvation alarm limits
-     - The alarm counts a class from the logical cycle in which its first
-       tenant was listed, but the cycles between the decision that takes a
-       class's last tenant and the class count falling (about 20) are still
-       counted, so a limit below about 25 cycles can see them. A listing
-       whose lag already exceeds the limit raises the alarm in its first
-       counted cycle rather than at its logical cycle.
+     - The age count follows the decision timeline, and the tenant taken by
+       a decision leaves its class's count at the decision. The sequencer
+       applies a class's first listing some cycles after the listing's
+       logical cycle and issues no decision in between, so the count is
+       made up when the listing is applied. When the limit falls inside
+       that lag, the alarm rises in the cycle in which the listing is
+       applied, late by the rest of the lag. A remove, move, flush or class
+       change can take a class's last tenant out at E, which the sequencer
+       also applies later, so an alarm of that class that falls due in
+       between waits until the command has been applied and rises only if
+       the class still waits.
    * - Release times of lagging jobs
      - The sequencer may apply an input long after its logical cycle, and the
        release routes need the time base of that cycle. The last 2,048
