@@ -393,6 +393,9 @@ When ``xoff[i]`` takes a new value before the rising edge that ends cycle c and
 keeps it, decisions issued in cycles up to c + 2 see the old value and
 decisions issued from cycle c + 3 on (N_XOFF = 3) see the new one. A change
 inside the capture window of that edge is seen either at c + 3 or at c + 4.
+The capture window lies within the cycle that the edge ends, because the path
+from the pin to the first synchronizer stage is held within one period
+(Normanton-TM Synthesis and Timing, section 3.2).
 
 A decision issued before the pause is seen completes, and its grant is
 delivered. Grants of a paused class that are already in the grant FIFO are

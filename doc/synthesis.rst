@@ -93,8 +93,8 @@ good as that view.
 -------------------
 
 The port budget assumes that every neighbour of the block registers its side
-of each port. The constraints on every port other than ``clk`` are listed in
-the following table.
+of each port. The constraints on every port other than ``clk`` and ``xoff``
+are listed in the following table.
 
 ======================= ========= ==========================================
 Constraint              Value     Meaning
@@ -113,12 +113,21 @@ Output load             2 fF      Every output
 
 The only timing exception is listed in the following table.
 
-======================== ======================== ==========================================
-Exception                Where                    Reason
-======================== ======================== ==========================================
-False path from ``xoff`` ``syn/constraints.sdc``  The pause inputs are asynchronous and are
-                                                  captured only by the nmt_sync wrapper.
-======================== ======================== ==========================================
+============================= ======== ========================================
+Exception                     Value    Reason
+============================= ======== ========================================
+Maximum delay from ``xoff``   2,353 ps The pause inputs are asynchronous, so
+to the first stage of                  their input delays are zero and the
+nmt_sync, ignoring clock               bound starts at the pin. Within one
+latency                                period, a change at the pin is captured
+                                       by the edge that ends its cycle or by
+                                       the next one, which keeps the pause
+                                       reaction time of the Normanton-TM Block
+                                       Specification, section 3.5.
+============================= ======== ========================================
+
+The hold check from ``xoff`` is kept, with a minimum input delay of zero, so
+that a change after an edge is never captured by that edge.
 
 4. Results
 ==========
@@ -221,6 +230,12 @@ pnr-unit-olist              The reduced flow-list instance has not been
                             so a run of the full engine does not fit the
                             build machines.
 pnr-unit-csr                The register file is laid out inside make pnr.
+Timing of the ``xoff``      make synth and make pnr have not been run with
+bound                       the bound of section 3.2, which replaced a false
+                            path, so the figures of section 4 were taken
+                            without it. The constraint file was read without
+                            warning by OpenROAD's timer on a netlist of the
+                            synchronizer alone.
 Gate-level test of the      Not yet written.
 routed netlist
 =========================== ================================================

@@ -35,9 +35,15 @@ set_load 2.0 [all_outputs]
 # ----------------------------------------------------------------------------
 # Exceptions
 # ----------------------------------------------------------------------------
-# The pause inputs are asynchronous and are captured only by the nmt_sync
-# wrapper, so no path from them is timed. Unit builds have no pause inputs.
-set pause_inputs [get_ports -quiet {xoff*}]
+# The pause inputs are asynchronous and go straight to the first stage of the
+# nmt_sync wrapper. Their port delays are replaced by zero, so that the bound
+# starts at the pin, and the path to that stage is held within one period. A
+# change at the pin is then captured by the edge that ends its cycle or by the
+# next one, as the block specification's pause reaction time requires. Unit
+# builds have no pause inputs.
+set pause_inputs [get_ports -quiet xoff]
 if {[llength $pause_inputs] > 0} {
-  set_false_path -from $pause_inputs
+  set_input_delay -clock clk -max 0 $pause_inputs
+  set_input_delay -clock clk -min 0 $pause_inputs
+  set_max_delay -ignore_clock_latency -from $pause_inputs $clk_period
 }
