@@ -999,10 +999,15 @@ tagged then, S_t = max(F_t, V_c) with F_t the finish tag of its last granted
 frame and V_c seen in the release cycle, and F_t = S_t + L x w_t^-1 with L the
 head length.
 
-The release bound below is stated in the time base. It applies while the
-time increment is at most its reset value, so that one cycle is no shorter
-than 2.352936 ns. With a faster time base the visibility delay alone can
-exceed 60 ns of the time base.
+The release bound below is stated in the time base. It applies while every
+increment added from the due cycle on is at most 0x44924 (4.285706 ns), a
+range that holds every slew of the 425 MHz clock. The time base of the cycle
+before the due cycle is below ceil(R), the release is visible N_REL + 2k
+cycles after the due cycle, and the decision after it may come one cycle
+later, because decisions are issued once per slot (section 6.13). The bound
+grants the 2k cycles, so N_REL + 2 = 14 increments must fit in 60 ns, and
+14 x 0x44924 is 59.9998 ns. No bound is given while a larger increment is in
+force.
 
 Entries leave the release list only by release, and every release takes its
 two-cycle place. A flow whose removal is pending becomes free at its release

@@ -1547,7 +1547,7 @@ static void begin_cycle(void) {
     uint32_t inc = model.inc_history[(model.cycle - 2) % 4];
 
     model.time += inc;
-    if (inc > NMT_INC_RESET) model.last_fast = model.cycle;
+    if (inc > NMT_INC_BOUND) model.last_fast = model.cycle;
     for (uint32_t k = 0; k < NMT_CLASSES; k++) {
       mclass_t *c = &model.cls[k];
 
@@ -2392,9 +2392,9 @@ static int command_could_precede(uint64_t decision) {
 #define BOUND_REPORTED 4
 
 /* The grant FIFO had room from the release on when no grant was held at the
- * channel from the cycle before the release. A time increment above the
- * reset value between the due cycle and the decision leaves the bound out,
- * because N_REL cycles then exceed 60 ns and no design can meet it. */
+ * channel from the cycle before the release. A time increment above
+ * NMT_INC_BOUND between the due cycle and the decision leaves the bound out,
+ * because the specification gives none there. */
 static void release_bound(const held_t *g) {
   for (uint32_t k = 0; k < model.bound_count; k++) {
     const bound_t *b = &model.bound[k];
@@ -2606,7 +2606,7 @@ int nmt_model_final(long long cycle) {
                (unsigned long long)board.bound_late, (long long)board.bound_worst);
   printf("model: release bound checked on %llu decisions, %llu late, worst %lld cycles against "
          "the bound; %llu not bounded as the class could not take part, %llu as a grant was "
-         "held, %llu as the time increment was above its reset value\n",
+         "held, %llu as the time increment was above 0x44924\n",
          (unsigned long long)board.bound_checked, (unsigned long long)board.bound_late,
          board.bound_checked ? (long long)board.bound_worst : 0LL,
          (unsigned long long)board.bound_gate, (unsigned long long)board.bound_hold,

@@ -24,6 +24,7 @@ extern "C" {
 #define NMT_LEN_MIN      64
 #define NMT_LEN_MAX      9216
 #define NMT_INC_RESET    154202u
+#define NMT_INC_BOUND    280868u
 #define NMT_INV_WEIGHT_MAX 29826161u
 #define NMT_RATE_MIN     83886u
 #define NMT_RATE_MAX     3355443200u
@@ -227,8 +228,9 @@ const char *nmt_model_message(void);
  * For every release, the first decision after it is bounded by the
  * specification, section 6.11, when it chooses the released flow or tenant,
  * its class was the highest that could take part in every cycle from the
- * release on and no grant was held at the channel from the cycle before the
- * release. A late decision fails. nmt_model_final prints how many decisions
+ * release on, no grant was held at the channel from the cycle before the
+ * release and no increment above NMT_INC_BOUND was added from the due cycle
+ * on. A late decision fails. nmt_model_final prints how many decisions
  * were bounded and how many were not, with the reason.
  *
  * nmt_model_rate_mark opens a long-run window on a shaped tenant at its next

@@ -794,6 +794,36 @@ static void release_bound_calls(void) {
   EXPECT(nmt_model_bound_late() == 0, "bound: last cycle inside the bound counted late");
 }
 
+/* The flow of release_bound_calls with TIME_INC written at 50, before the
+ * backlog, so that the release visible at 137 is due under the new
+ * increment. At 0x44924, the largest increment with a bound, a decision at
+ * 138 is inside it and one at 160 is late (23 cycles past the release, about
+ * 150 ns past ceil(R)). At 0x44925 the decision at 160 is not bounded. */
+static void bound_at_increment(uint32_t increment, uint64_t decision, long long checked,
+                               long long late) {
+  long long time_ns;
+
+  EXPECT(nmt_model_open("model", 64, 8) == NMT_MODEL_OK, "bound 0x%x: open", increment);
+  nmt_model_reset(EDGE0);
+  reg(5, 0x010, 1);
+  doorbell(12, NMT_CMD_CFG_TENANT, 0, INV_ONE);
+  reg(13, 0x050, INV_RATE_ONE);
+  doorbell(17, NMT_CMD_ADD_FLOW, 0, INV_ONE);
+  result(36, 0, NMT_CMD_CFG_TENANT, NMT_CMD_OK);
+  result(41, 1, NMT_CMD_ADD_FLOW, NMT_CMD_OK);
+  reg(50, 0x020, increment);
+  nmt_model_event(EDGE0 + 100, 0, FRAME, 0);
+  time_ns = nmt_model_time_raw(EDGE0 + (long long)decision) >> 16;
+  nmt_model_grant(EDGE0 + (long long)decision + 2, 0, 0, FRAME, time_ns);
+  nmt_model_event(EDGE0 + (long long)decision + 10, 0, 0, NMT_EVT_POST_GRANT | NMT_EVT_EMPTY);
+  nmt_model_check();
+  EXPECT(nmt_model_bound_checked() == checked && nmt_model_bound_late() == late,
+         "bound 0x%x, decision %llu: checked %lld, late %lld, expected %lld and %lld", increment,
+         (unsigned long long)decision, nmt_model_bound_checked(), nmt_model_bound_late(), checked,
+         late);
+  nmt_model_final(EDGE0 + (long long)decision + 200);
+}
+
 int main(void) {
   refill_and_deferral();
   deferral_empty_list();
@@ -811,6 +841,9 @@ int main(void) {
   scoreboard_calls();
   reweight_fluid();
   release_bound_calls();
+  bound_at_increment(0x44924u, 138, 1, 0);
+  bound_at_increment(0x44924u, 160, 1, 1);
+  bound_at_increment(0x44925u, 160, 0, 0);
 
   if (failures) {
     printf("test-model-ref: FAIL (%d)\n", failures);
