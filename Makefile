@@ -76,8 +76,9 @@ $(BUILD)/elab/top_full.ok: | $(BUILD)/elab/top_reduced.ok
 # Tests
 # ----------------------------------------------------------------------------
 # Tests that fail on the current design stay in the suite. Each one listed
-# here must have an entry in doc/known_issues.rst, and a listed test that
-# starts to pass fails the run so that the list stays true.
+# here must have an entry in doc/known_issues.rst. A listed test that passes,
+# or that fails on anything but its listed reason, fails the run, so that
+# the list stays true and every other check of a listed test still counts.
 KNOWN_FAIL := test-top-visibility test-top-reset-traffic-paced \
               test-release-engine-group test-release-engine-tenant \
               test-top-cmd-states \
@@ -94,23 +95,69 @@ KNOWN_FAIL := test-top-visibility test-top-reset-traffic-paced \
               test-olist-freed-slot test-olist-narrow-freed-slot \
               test-olist-two-winners-slot test-olist-narrow-two-winners-slot
 
-# The listed tests run side by side once the others are through, so that
-# every testbench they need is already built.
+# Tests listed for the release bound run with +bound_measure, under which the
+# model prints the misses on a BOUND line instead of failing them. Each must
+# miss the bound at least once, and must pass every other check or fail only
+# for its reason below.
+KNOWN_BOUND := test-top-reset-traffic-paced test-top-cmd-states test-top-withdraw \
+               test-top-flush test-top-pace-alone test-top-pace-idle test-top-shape-range \
+               test-top-release-wrap test-top-pace-random \
+               rate-top-paced test-top-defer-paced test-top-pending-twice test-top-move-back
+
+# Listed reason of each other listed test, as a regular expression that
+# every failure line of its runs must match. Each run must also end in its
+# own verdict, or in the stop of the assertion that its reason names, so a
+# crash or a watchdog fails the check. Unit runs name their logs here.
+OLIST_SLOT_REASON  := request on parent [0-9]+ waited
+OLIST_REACH_REASON := : not reached, responses [0-9]+ cycles apart|: no case one slot apart
+
+KNOWN_REASON_test-top-visibility          := event against a decision: no event visible at offset (-1|0)$$
+KNOWN_REASON_test-top-refill-exact        := a decision one or two cycles after the last took a tenant listed in its cycle only [0-9]+ times
+KNOWN_REASON_test-top-meet-cycle          := an event, a refill outcome and a release met a decision only [0-9]+ times
+KNOWN_REASON_test-top-pending-twice       := (event|release) activation in a decision run reached [0-9]+ times, needed 8
+KNOWN_REASON_test-top-one-per-slot        := one-slot-(class|spread): [0-9]+ of [0-9]+ slots without a decision, [0-9]+ explained by the counters
+KNOWN_REASON_test-top-tenant-cmd-slots    := [0-9]+ of 48 slots around it without a class-0 decision|[0-9]+ of [0-9]+ commands with class-0 slots lost around them
+KNOWN_REASON_test-top-model-slow-engine   := Assertion failed in \S+\.u_root_chk\.a_length_in_time:
+KNOWN_REASON_test-model-fair-lead         := fluid share: [0-9]+ grants past the bound|^fluid: ([0-9]+ grants|flow [0-9]+:) [0-9]+ violations,
+KNOWN_REASON_test-release-engine-group    := [0-9]+ burst entries not accepted before their due time|expected release of 0:[0-9]+, none seen
+KNOWN_REASON_test-release-engine-tenant   := expected release of 1:[0-9]+, none seen|[0-9]+ releases presented late|[0-9]+ entries never released
+KNOWN_REASON_test-olist-slot-stream                := $(OLIST_SLOT_REASON)
+KNOWN_REASON_test-olist-narrow-slot-stream         := $(OLIST_SLOT_REASON)
+KNOWN_REASON_test-olist-bound-slot                 := $(OLIST_REACH_REASON)
+KNOWN_REASON_test-olist-narrow-bound-slot          := $(OLIST_REACH_REASON)
+KNOWN_REASON_test-olist-extract-option-slot        := $(OLIST_REACH_REASON)
+KNOWN_REASON_test-olist-narrow-extract-option-slot := $(OLIST_REACH_REASON)
+KNOWN_REASON_test-olist-freed-slot                 := $(OLIST_REACH_REASON)
+KNOWN_REASON_test-olist-narrow-freed-slot          := $(OLIST_REACH_REASON)
+KNOWN_REASON_test-olist-two-winners-slot           := $(OLIST_REACH_REASON)
+KNOWN_REASON_test-olist-narrow-two-winners-slot    := $(OLIST_REACH_REASON)
+
+$(foreach test,$(filter test-olist-%,$(KNOWN_FAIL)), \
+  $(eval KNOWN_LOG_$(test) := $(BUILD)/olist/run/$(test:test-olist-%=%).log))
+$(foreach test,$(filter test-release-%,$(KNOWN_FAIL)), \
+  $(eval KNOWN_LOG_$(test) := $(BUILD)/release/run/$(test:test-release-%=%).log))
+
+# Under make test the listed tests run side by side once the others are
+# through, so that every testbench they need is already built, and make
+# known-X runs one alone. Each runs under make -k, so that every part of it
+# is judged.
 PASSING_TESTS := $(filter-out $(KNOWN_FAIL),$(TESTS))
 KNOWN_RUNS    := $(addprefix known-,$(filter $(KNOWN_FAIL),$(TESTS)))
 .PHONY: $(KNOWN_RUNS)
 
 test: tools $(PASSING_TESTS) $(KNOWN_RUNS)
 
-$(KNOWN_RUNS): known-%: | tools $(PASSING_TESTS)
+ifneq ($(filter test all,$(or $(MAKECMDGOALS),all)),)
+$(KNOWN_RUNS): | $(PASSING_TESTS)
+endif
+
+$(KNOWN_RUNS): known-%: | tools
 	@grep -q "$*" doc/known_issues.rst || { echo "$* is not in doc/known_issues.rst"; exit 1; }
 	@mkdir -p $(BUILD)/known
-	@if $(MAKE) --no-print-directory $* > $(BUILD)/known/$*.log 2>&1; then \
-	  echo "$* passes but is listed in KNOWN_FAIL"; exit 1; \
-	else \
-	  grep -m 3 'ERROR\|FAIL' $(BUILD)/known/$*.log || tail -3 $(BUILD)/known/$*.log; \
-	  echo "KNOWN ISSUE: $* fails, as listed in doc/known_issues.rst, log in $(BUILD)/known/$*.log"; \
-	fi
+	@rc=0; TOP_PLUSARGS='$(if $(filter $*,$(KNOWN_BOUND)),+bound_measure)' \
+	  $(MAKE) --no-print-directory -k $* > $(BUILD)/known/$*.log 2>&1 || rc=$$?; \
+	  python3 dv/known_check.py $* $$rc $(BUILD)/known/$*.log '$(KNOWN_REASON_$*)' \
+	    $(if $(filter $*,$(KNOWN_BOUND)),bound,reason) $(KNOWN_LOG_$*)
 
 .PHONY: FORCE
 FORCE:

@@ -1972,6 +1972,12 @@ static struct {
   uint64_t bound_fast;
   int64_t  bound_worst;
 
+  /* Release bound as a measurement, totals kept over resets */
+  int      bound_measure;
+  uint64_t measure_checked;
+  uint64_t measure_late;
+  int64_t  measure_worst;
+
   uint64_t grants_checked;
   uint64_t commands_checked;
   uint64_t failures;
@@ -2059,6 +2065,9 @@ int nmt_model_open(const char *seed_name, int flows, int tenants) {
   board.failures = 0;
   board.grants_checked = 0;
   board.commands_checked = 0;
+  board.measure_checked = 0;
+  board.measure_late = 0;
+  board.measure_worst = 0;
   snprintf(board.message, sizeof(board.message), "%s", board.open ? "ok" : "bad model sizes");
   if (board.open) board_restart();
   return board.open ? NMT_MODEL_OK : NMT_MODEL_ABSENT;
@@ -2072,6 +2081,14 @@ void nmt_model_reset(long long cycle) {
 }
 
 void nmt_model_wait_bound(int cycles) { board.wait_bound = cycles > 0 ? (uint64_t)cycles : 0; }
+void nmt_model_bound_measure(int on) { board.bound_measure = on != 0; }
+
+void nmt_model_bound_report(void) {
+  if (!board.bound_measure) return;
+  printf("BOUND: checked %llu late %llu worst %lld\n", (unsigned long long)board.measure_checked,
+         (unsigned long long)board.measure_late, (long long)board.measure_worst);
+  fflush(stdout);
+}
 
 /* ----------------------------------------------------------------------------
  * Time base ahead of the model
@@ -2412,10 +2429,13 @@ static void release_bound(const held_t *g) {
       continue;
     }
     board.bound_checked++;
+    board.measure_checked++;
     if (b->late > board.bound_worst) board.bound_worst = b->late;
+    if (b->late > board.measure_worst) board.measure_worst = b->late;
     if (b->late <= 0) continue;
     board.bound_late++;
-    if (board.bound_late > BOUND_REPORTED) continue;
+    board.measure_late++;
+    if (board.bound_measure || board.bound_late > BOUND_REPORTED) continue;
     board_fail("release bound: %s %u due at %llu ns with %u entries ahead, visible in cycle "
                "%llu, decided in cycle %llu, %lld cycles after ceil(R) + 60 ns + 2k",
                b->tenant_entry ? "tenant" : "flow", b->id, (unsigned long long)b->due_ns,
@@ -2601,7 +2621,7 @@ int nmt_model_final(long long cycle) {
   if (QUEUE_LEFT(board.posted))
     board_fail("%llu command results not compared", (unsigned long long)QUEUE_LEFT(board.posted));
   if (board.bucket) bucket_report(board.bucket, stdout);
-  if (board.bound_late > BOUND_REPORTED)
+  if (!board.bound_measure && board.bound_late > BOUND_REPORTED)
     board_fail("release bound: %llu decisions late in all, the worst by %lld cycles",
                (unsigned long long)board.bound_late, (long long)board.bound_worst);
   printf("model: release bound checked on %llu decisions, %llu late, worst %lld cycles against "

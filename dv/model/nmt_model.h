@@ -233,6 +233,12 @@ const char *nmt_model_message(void);
  * on. A late decision fails. nmt_model_final prints how many decisions
  * were bounded and how many were not, with the reason.
  *
+ * nmt_model_bound_measure(1) turns late decisions into a measurement: they
+ * fail nothing, and nmt_model_bound_report prints a line
+ * "BOUND: checked C late N worst W" with the totals of the grants checked
+ * since the model was opened, resets included, and W the largest lateness
+ * in cycles.
+ *
  * nmt_model_rate_mark opens a long-run window on a shaped tenant at its next
  * grant, and nmt_model_rate_check fails when the rate over the window is
  * outside the tolerance or cannot be decided.
@@ -252,6 +258,8 @@ int nmt_model_rate_check(int tenant, int tolerance_ppm);
 long long nmt_model_bound_checked(void);
 long long nmt_model_time_raw(long long edge);
 long long nmt_model_bound_late(void);
+void nmt_model_bound_measure(int on);
+void nmt_model_bound_report(void);
 long long nmt_model_paced_grants(void);
 long long nmt_model_tenant_bytes(int tenant);
 

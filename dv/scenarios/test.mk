@@ -100,8 +100,9 @@ define rate_run
 	@mkdir -p $(BUILD)/top/logs
 	@test=rate_$(subst -,_,$(2)); log=$(BUILD)/top/logs/$$test-$(1)-$(3).log; rc=0; \
 	  $(BUILD)/top/$(1)/Vnmt_top_tb +test=$$test +seed=$(3) +rate_window=$(5) \
-	    +verilator+seed+$(4) +verilator+rand+reset+2 $(6) > $$log 2>&1 || rc=$$?; \
+	    +verilator+seed+$(4) +verilator+rand+reset+2 $(6) $(TOP_PLUSARGS) > $$log 2>&1 || rc=$$?; \
 	  grep '^RATE' $$log || true; \
+	  { grep '^BOUND: ' $$log || true; } | tail -1 | sed "s/$$/ ($$test $(1) seed $(3))/"; \
 	  if [ $$rc -ne 0 ] || ! grep -q '^TEST PASSED' $$log || grep -q '%Error\|ERROR:' $$log; then \
 	    grep -m 20 '%Error\|ERROR:\|TEST' $$log || tail -20 $$log; \
 	    echo "FAIL: $$test $(1) seed $(3), log in $$log"; exit 1; \

@@ -64,6 +64,8 @@ import "DPI-C" function int nmt_model_rate_check(
 );
 import "DPI-C" function longint nmt_model_bound_checked();
 import "DPI-C" function longint nmt_model_bound_late();
+import "DPI-C" function void nmt_model_bound_measure(input int on);
+import "DPI-C" function void nmt_model_bound_report();
 import "DPI-C" function longint nmt_model_paced_grants();
 import "DPI-C" function longint nmt_model_tenant_bytes(input int tenant);
 import "DPI-C" function longint nmt_model_time_raw(input longint edge_count);
@@ -112,8 +114,12 @@ class nmt_tb_scoreboard;
   // the reset. Lets the model tell a full grant FIFO from a held decision.
   longint      hold_edge = -1;
 
+  // With +bound_measure the model counts release-bound misses and prints
+  // them on a BOUND line instead of failing them, so that a test listed for
+  // that miss alone still fails on every other check.
   function new(string seed_name);
     model_present = nmt_model_open(seed_name, FLOWS, TENANTS) == NMT_MODEL_OK;
+    nmt_model_bound_measure(int'($test$plusargs("bound_measure")));
   endfunction
 
   // A test whose verdict rests on the grant order calls this first
@@ -230,6 +236,10 @@ class nmt_tb_scoreboard;
 
   function longint bound_late();
     return nmt_model_bound_late();
+  endfunction
+
+  function void bound_report();
+    nmt_model_bound_report();
   endfunction
 
   // Decisions that met an event, a refill outcome and a release in their

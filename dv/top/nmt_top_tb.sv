@@ -148,6 +148,7 @@ module nmt_top_tb;
         ));
     env.start();
     test.body();
+    env.scoreboard.bound_report();
     nmt_tb_log::finish();
   end
 

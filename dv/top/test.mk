@@ -58,7 +58,8 @@ $(BUILD)/top/%/Vnmt_top_tb: $(BUILD)/top/%/verilated.ok $(TOP_MODEL_C) $(wildcar
 # $(call top_run,build,test,seed name,simulator seed). A run passes only with
 # exit code zero, the PASSED line and no error line in its log. TOP_PLUSARGS
 # is passed to every run and TOP_LOGS moves the logs, so that runs of one
-# test against a shared build can go side by side.
+# test against a shared build can go side by side. The model's BOUND line,
+# printed under +bound_measure, is copied to the output with the seed.
 TOP_LOGS     ?= $(BUILD)/top/logs
 TOP_PLUSARGS ?=
 
@@ -67,6 +68,7 @@ define top_run
 	@log=$(TOP_LOGS)/$(2)-$(1)-$(3).log; rc=0; \
 	  $(BUILD)/top/$(1)/Vnmt_top_tb +test=$(2) +seed=$(3) \
 	    +verilator+seed+$(4) +verilator+rand+reset+2 $(TOP_PLUSARGS) > $$log 2>&1 || rc=$$?; \
+	  { grep '^BOUND: ' $$log || true; } | tail -1 | sed 's/$$/ ($(2) $(1) seed $(3))/'; \
 	  if [ $$rc -ne 0 ] || ! grep -q '^TEST PASSED' $$log || grep -q '%Error\|ERROR:' $$log; then \
 	    grep -m 20 '%Error\|ERROR:\|TEST' $$log || tail -20 $$log; \
 	    echo "FAIL: $(2) $(1) seed $(3), log in $$log"; exit 1; \
