@@ -83,7 +83,7 @@ KNOWN_FAIL := test-top-visibility test-top-reset-traffic-paced \
               test-release-engine-group test-release-engine-tenant \
               test-top-cmd-states \
               test-top-withdraw test-top-flush \
-              test-top-pace-alone test-top-pace-idle test-top-shape-range \
+              test-top-pace-alone test-top-pace-slew test-top-pace-idle test-top-shape-range \
               test-top-release-wrap test-top-pace-random rate-top-paced \
               test-top-defer-paced \
               test-top-refill-exact test-top-meet-cycle test-model-fair-lead \
@@ -100,8 +100,8 @@ KNOWN_FAIL := test-top-visibility test-top-reset-traffic-paced \
 # miss the bound at least once, and must pass every other check or fail only
 # for its reason below.
 KNOWN_BOUND := test-top-reset-traffic-paced test-top-cmd-states test-top-withdraw \
-               test-top-flush test-top-pace-alone test-top-pace-idle test-top-shape-range \
-               test-top-release-wrap test-top-pace-random \
+               test-top-flush test-top-pace-alone test-top-pace-slew test-top-pace-idle \
+               test-top-shape-range test-top-release-wrap test-top-pace-random \
                rate-top-paced test-top-defer-paced test-top-pending-twice test-top-move-back
 
 # Listed reason of each other listed test, as a regular expression that

@@ -7,7 +7,8 @@ Normanton-TM Known Issues
 
 The following table lists every feature not yet built, every test that
 fails on the current design and every target not met. Each test named here
-runs in make test and is reported there without failing the run.
+runs in make test, which reports it without failing the run only while it
+fails for the reason given here and on nothing else.
 
 .. list-table::
    :header-rows: 1
@@ -87,18 +88,44 @@ runs in make test and is reported there without failing the run.
        refills last, where the design calls for the oldest job first. Every
        cycle a lane job waits for a port is counted in the profile.
    * - Release bound
-     - Missed. A paced flow or shaped tenant is decided 20 to 330 cycles after
-       the bound of specification section 6.11 (about 13 cycles after its
-       visibility cycle with k = 0), because the sequencer takes 37 to 72
-       cycles from a release's visibility to the decision that grants it
-       (test-top-pace-alone, test-top-withdraw, test-top-flush and
-       test-top-cmd-states, with test-top-pace-alone giving the same figures
-       before and after the event lane) and more while other inputs wait. test-top-pace-alone, test-top-pace-idle,
-       test-top-shape-range, test-top-release-wrap,
-       test-top-pace-random, test-top-reset-traffic-paced, rate-top-paced,
-       test-top-withdraw, test-top-flush, test-top-cmd-states and
-       test-top-move-back fail on this check alone, and their grants match
-       the model. A tenant
+     - Missed. The sequencer decides a released flow or tenant after the bound
+       of specification section 6.11, which at the reset increment with k = 0
+       falls about 13 cycles after its visibility cycle, and later still while
+       other inputs wait. The tests listed for this miss run in make test
+       with +bound_measure, under which the model counts each late decision
+       instead of failing it, and they pass every other check, so their
+       grants match the model. test-top-pending-twice also fails for the
+       reason in its own row. The decisions checked against the bound, the
+       late ones and the largest lateness past the bound in make test are
+       given in the following table.
+
+       ============================ ======= ===== ==============
+       Test                         Checked Late  Worst (cycles)
+       ============================ ======= ===== ==============
+       test-top-pace-alone          24      24    43
+       test-top-pace-slew           24      24    55
+       test-top-pace-idle           8       8     43
+       test-top-shape-range         107     107   82
+       test-top-release-wrap        54      54    228
+       test-top-pace-random         49      49    162
+       test-top-reset-traffic-paced 2       2     372
+       test-top-withdraw            4       4     8
+       test-top-flush               1       1     43
+       test-top-cmd-states          1       1     44
+       test-top-move-back           4       4     47
+       test-top-defer-paced         21      21    90
+       test-top-pending-twice       6       6     171
+       rate-top-paced               1       1     108,685
+       ============================ ======= ===== ==============
+
+       test-top-pace-slew runs the flow of test-top-pace-alone with TIME_INC
+       at 0x44924, the largest increment for which the bound is given. The
+       largest lateness under event load is that of rate-top-paced, which
+       offers one event per cycle as the rate target does: 108,685 cycles,
+       because the sequencer applies inputs more slowly than they arrive and
+       a release waits for the inputs accepted before it. The bound applies
+       to one release in that run, and a run of the same test with a window
+       of 80,000 cycles instead of 20,000 gave the same figure. A tenant
        shaped at 400 Gb/s reaches about 96 Gb/s at the reset increment in
        test-top-shape-range, limited by the decision rate.
    * - test-top-visibility
@@ -111,7 +138,7 @@ runs in make test and is reported there without failing the run.
        deferred tenant) pass. Every grant matches the model.
    * - test-top-defer-paced
      - Fails on the release bound only, like the other pacing tests. A flow
-       paced at 10 Gb/s is decided 30 to 70 cycles past the bound while the
+       paced at 10 Gb/s is decided up to 90 cycles past the bound while the
        other tenant of its class is deferred. Its grants match the model.
    * - test-top-refill-exact, test-top-meet-cycle
      - Fail because their case is never reached. With decisions about 100
@@ -164,8 +191,8 @@ runs in make test and is reported there without failing the run.
        apart, none of the 32 event activations and none of the 32 release
        activations falls in the cycle of a class-0 decision with class-0
        decisions one slot before and after it, where eight of each are
-       needed. It also fails the release bound for the paced flow (4
-       decisions 106 to 141 cycles late), like the other pacing tests. No
+       needed. It also misses the release bound for the paced flow (6
+       decisions up to 171 cycles late), like the other pacing tests. No
        tenant is decided twice within N_REF cycles, and every grant matches
        the model.
    * - test-top-tenant-cmd-slots

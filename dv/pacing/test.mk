@@ -6,7 +6,7 @@ PACING_TOP_TB := $(BUILD)/top/reduced/Vnmt_top_tb
 # ----------------------------------------------------------------------------
 # Directed tests
 # ----------------------------------------------------------------------------
-PACING_TESTS := test-top-pace-alone test-top-pace-multi test-top-pace-idle \
+PACING_TESTS := test-top-pace-alone test-top-pace-slew test-top-pace-multi test-top-pace-idle \
                 test-top-shape-range test-top-shape-long test-top-release-flows \
                 test-top-release-tenants test-top-release-wrap test-top-pace-random
 .PHONY: $(PACING_TESTS)
@@ -14,6 +14,12 @@ TESTS += $(PACING_TESTS)
 
 test-top-pace-alone: $(PACING_TOP_TB)
 	$(call top_run,reduced,pace_alone,agate,301)
+
+# The same flow with the time base slewed to 0x44924, the largest increment
+# for which the release bound is given
+test-top-pace-slew: TOP_PLUSARGS += +time_inc=44924
+test-top-pace-slew: $(PACING_TOP_TB)
+	$(call top_run,reduced,pace_alone,amethyst,302)
 
 test-top-pace-multi: $(PACING_TOP_TB)
 	$(call top_run,reduced,pace_multi,beryl,311)

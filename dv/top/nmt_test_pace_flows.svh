@@ -6,7 +6,9 @@
 // test-top-pace-alone
 // ----------------------------------------------------------------------------
 // One flow paced at 1 Gb/s with a standing backlog. Every grant is checked
-// against the model, the pacing checker and the release bound.
+// against the model, the pacing checker and the release bound. With
+// +time_inc=<hex> the time increment is set to that value before the
+// backlog, so that the bound is checked at a slewed time base.
 class nmt_test_pace_alone extends nmt_pace_base;
 
   localparam int unsigned FRAMES = 24;
@@ -21,6 +23,7 @@ class nmt_test_pace_alone extends nmt_pace_base;
     int unsigned cls;
     grant_rec_t list[$];
     real mbps;
+    int unsigned slewed;
 
     bring_up();
     tenant = env.rng.below(TENANTS);
@@ -31,6 +34,12 @@ class nmt_test_pace_alone extends nmt_pace_base;
     enable(1'b1);
     env.cycles(N_VIS + 2);
 
+    // Slewed after the commands, whose effect cycles are found at the reset
+    // increment
+    if ($value$plusargs("time_inc=%h", slewed)) begin
+      set_increment(slewed);
+      nmt_tb_log::info($sformatf("time increment 0x%05h", slewed));
+    end
     frames(flow, FRAMES, LEN_MIN, 1500);
     drain(400_000, "paced backlog");
     flow_grants(flow, list);
