@@ -1549,7 +1549,7 @@ static void begin_cycle(void) {
     uint32_t inc = model.inc_history[(model.cycle - 2) % 4];
 
     model.time += inc;
-    if (inc > NMT_INC_RESET) model.last_fast = model.cycle;
+    if (inc > NMT_INC_BOUND) model.last_fast = model.cycle;
     for (uint32_t k = 0; k < NMT_CLASSES; k++) {
       mclass_t *c = &model.cls[k];
 
@@ -1974,6 +1974,12 @@ static struct {
   uint64_t bound_fast;
   int64_t  bound_worst;
 
+  /* Release bound as a measurement, totals kept over resets */
+  int      bound_measure;
+  uint64_t measure_checked;
+  uint64_t measure_late;
+  int64_t  measure_worst;
+
   uint64_t grants_checked;
   uint64_t commands_checked;
   uint64_t failures;
@@ -2061,6 +2067,9 @@ int nmt_model_open(const char *seed_name, int flows, int tenants) {
   board.failures = 0;
   board.grants_checked = 0;
   board.commands_checked = 0;
+  board.measure_checked = 0;
+  board.measure_late = 0;
+  board.measure_worst = 0;
   snprintf(board.message, sizeof(board.message), "%s", board.open ? "ok" : "bad model sizes");
   if (board.open) board_restart();
   return board.open ? NMT_MODEL_OK : NMT_MODEL_ABSENT;
@@ -2074,6 +2083,14 @@ void nmt_model_reset(long long cycle) {
 }
 
 void nmt_model_wait_bound(int cycles) { board.wait_bound = cycles > 0 ? (uint64_t)cycles : 0; }
+void nmt_model_bound_measure(int on) { board.bound_measure = on != 0; }
+
+void nmt_model_bound_report(void) {
+  if (!board.bound_measure) return;
+  printf("BOUND: checked %llu late %llu worst %lld\n", (unsigned long long)board.measure_checked,
+         (unsigned long long)board.measure_late, (long long)board.measure_worst);
+  fflush(stdout);
+}
 
 /* ----------------------------------------------------------------------------
  * Time base ahead of the model
@@ -2394,9 +2411,9 @@ static int command_could_precede(uint64_t decision) {
 #define BOUND_REPORTED 4
 
 /* The grant FIFO had room from the release on when no grant was held at the
- * channel from the cycle before the release. A time increment above the
- * reset value between the due cycle and the decision leaves the bound out,
- * because N_REL cycles then exceed 60 ns and no design can meet it. */
+ * channel from the cycle before the release. A time increment above
+ * NMT_INC_BOUND between the due cycle and the decision leaves the bound out,
+ * because the specification gives none there. */
 static void release_bound(const held_t *g) {
   for (uint32_t k = 0; k < model.bound_count; k++) {
     const bound_t *b = &model.bound[k];
@@ -2414,10 +2431,13 @@ static void release_bound(const held_t *g) {
       continue;
     }
     board.bound_checked++;
+    board.measure_checked++;
     if (b->late > board.bound_worst) board.bound_worst = b->late;
+    if (b->late > board.measure_worst) board.measure_worst = b->late;
     if (b->late <= 0) continue;
     board.bound_late++;
-    if (board.bound_late > BOUND_REPORTED) continue;
+    board.measure_late++;
+    if (board.bound_measure || board.bound_late > BOUND_REPORTED) continue;
     board_fail("release bound: %s %u due at %llu ns with %u entries ahead, visible in cycle "
                "%llu, decided in cycle %llu, %lld cycles after ceil(R) + 60 ns + 2k",
                b->tenant_entry ? "tenant" : "flow", b->id, (unsigned long long)b->due_ns,
@@ -2603,12 +2623,12 @@ int nmt_model_final(long long cycle) {
   if (QUEUE_LEFT(board.posted))
     board_fail("%llu command results not compared", (unsigned long long)QUEUE_LEFT(board.posted));
   if (board.bucket) bucket_report(board.bucket, stdout);
-  if (board.bound_late > BOUND_REPORTED)
+  if (!board.bound_measure && board.bound_late > BOUND_REPORTED)
     board_fail("release bound: %llu decisions late in all, the worst by %lld cycles",
                (unsigned long long)board.bound_late, (long long)board.bound_worst);
   printf("model: release bound checked on %llu decisions, %llu late, worst %lld cycles against "
          "the bound; %llu not bounded as the class could not take part, %llu as a grant was "
-         "held, %llu as the time increment was above its reset value\n",
+         "held, %llu as the time increment was above 0x44924\n",
          (unsigned long long)board.bound_checked, (unsigned long long)board.bound_late,
          board.bound_checked ? (long long)board.bound_worst : 0LL,
          (unsigned long long)board.bound_gate, (unsigned long long)board.bound_hold,

@@ -24,6 +24,7 @@ extern "C" {
 #define NMT_LEN_MIN      64
 #define NMT_LEN_MAX      9216
 #define NMT_INC_RESET    154202u
+#define NMT_INC_BOUND    280868u
 #define NMT_INV_WEIGHT_MAX 29826161u
 #define NMT_RATE_MIN     83886u
 #define NMT_RATE_MAX     3355443200u
@@ -227,9 +228,16 @@ const char *nmt_model_message(void);
  * For every release, the first decision after it is bounded by the
  * specification, section 6.11, when it chooses the released flow or tenant,
  * its class was the highest that could take part in every cycle from the
- * release on and no grant was held at the channel from the cycle before the
- * release. A late decision fails. nmt_model_final prints how many decisions
+ * release on, no grant was held at the channel from the cycle before the
+ * release and no increment above NMT_INC_BOUND was added from the due cycle
+ * on. A late decision fails. nmt_model_final prints how many decisions
  * were bounded and how many were not, with the reason.
+ *
+ * nmt_model_bound_measure(1) turns late decisions into a measurement: they
+ * fail nothing, and nmt_model_bound_report prints a line
+ * "BOUND: checked C late N worst W" with the totals of the grants checked
+ * since the model was opened, resets included, and W the largest lateness
+ * in cycles.
  *
  * nmt_model_rate_mark opens a long-run window on a shaped tenant at its next
  * grant, and nmt_model_rate_check fails when the rate over the window is
@@ -250,6 +258,8 @@ int nmt_model_rate_check(int tenant, int tolerance_ppm);
 long long nmt_model_bound_checked(void);
 long long nmt_model_time_raw(long long edge);
 long long nmt_model_bound_late(void);
+void nmt_model_bound_measure(int on);
+void nmt_model_bound_report(void);
 long long nmt_model_paced_grants(void);
 long long nmt_model_tenant_bytes(int tenant);
 
