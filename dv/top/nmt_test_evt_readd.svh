@@ -20,10 +20,19 @@ class nmt_readd_base extends nmt_cmd_test_base;
     env.until_cycle(accepted + longint'(N_VIS) + 1);
   endtask
 
-  // Free, added, free, added: the flow is idle after the last add
+  // Free, added, free, added: the flow is idle after the last add. The
+  // commands are spaced, so that a command refused while the block still
+  // applies the one before it does not hide the event that follows.
+  localparam int unsigned COMMAND_SPACING = 300;
+
   task automatic add_twice(int unsigned flow, int unsigned tenant, string what);
+    env.cycles(COMMAND_SPACING);
     add(flow, tenant, INV_WEIGHT_ONE, CMD_OK, {what, ": first add"});
+    collect();
+    env.cycles(COMMAND_SPACING);
     remove(flow, CMD_OK, {what, ": remove of the idle flow"});
+    collect();
+    env.cycles(COMMAND_SPACING);
     add(flow, tenant, INV_WEIGHT_ONE, CMD_OK, {what, ": second add"});
     collect();
   endtask
