@@ -423,6 +423,7 @@ class nmt_test_alarm_alone extends nmt_alarm_base;
                                        int unsigned listed_flow, output longint due);
     longint clear_seen;
     longint set_seen;
+    longint watch_to;
     longint span_start;
     longint victim_decision[$];
     string span_what;
@@ -432,7 +433,8 @@ class nmt_test_alarm_alone extends nmt_alarm_base;
     int unsigned during;
 
     due = -1;
-    watch_alarm(1, from + longint'(N_REFILL) + longint'(LIMIT) + 300, clear_seen, set_seen);
+    watch_to = from + longint'(N_REFILL) + longint'(LIMIT) + 300;
+    watch_alarm(1, watch_to, clear_seen, set_seen);
     nmt_tb_log::check(set_seen >= 0, "class 1: alarm not set");
     env.dma.pattern = READY_ALWAYS;
     env.watchdog.expect_progress("grants after the window", 4000);
@@ -462,7 +464,7 @@ class nmt_test_alarm_alone extends nmt_alarm_base;
                       "victim decided in cycle %0d, its refill outcome not after the limit is seen in %0d",
                       victim_decision[0], from));
 
-    alarm_due(1, from, set_seen + 200, LIMIT, due, span_start, span_what);
+    alarm_due(1, from, watch_to + 200, LIMIT, due, span_start, span_what);
     nmt_tb_log::info($sformatf(
                      "class 1: victim decided in %0d, count from cycle %0d (%s), alarm due in %0d, read clear in %0d and set in %0d, %0d cycles between the two reads",
                      victim_decision[0], span_start, span_what, due, clear_seen, set_seen,
