@@ -689,6 +689,58 @@ after the resume is seen, and into a class that may take part at once, the
 limit after the command's effect cycle (Normanton-TM Block Specification,
 section 9.2).
 
+The tests of the event checks after removes and flushes, of the alarm cycle
+and of the release order across an idle gap are listed in the following
+table. Each compares every grant with the model.
+
+=============================== ================================================
+Target                          Drives and checks
+=============================== ================================================
+test-top-readd-listed           A listed flow removed, added, removed while
+                                idle and added again, with 300 cycles between
+                                the commands. Its next unflagged event starts a
+                                new backlog and its frame is granted
+test-top-readd-head             The same for a committed head
+test-top-readd-pending          The same for a flow freed by the post-grant
+                                event with a length of a flow whose removal is
+                                pending
+test-top-flush-readd            24 flows flushed with one head and seven listed,
+                                added to a second tenant, flushed again and
+                                added back. Every frame is granted
+test-top-flush-event-sweep      Unflagged events for two idle flows of a
+                                flushed tenant, visible 0 to 60 cycles after
+                                the flush's effect cycle. Each is dropped with
+                                ERR_EVT_FLOW and counted in CNT_DROPPED, and no
+                                flushed flow is granted (fails unless every
+                                offset is reached)
+test-top-waiting-removal-events A paced flow removed while waiting. Unflagged
+                                events are coalesced with no error and no count,
+                                post-grant events with a length and with EMPTY
+                                give ERR_EVT_UNEXPECTED, and the release frees
+                                the flow
+test-top-alarm-passed-over      Class 1 listed by a refill outcome while class
+                                0 floods, class 2 is backlogged and 32 new
+                                backlogs in class 3 become visible. CLASS_AGE
+                                50
+test-top-alarm-alone            Class 1 alone, listed by a refill outcome while
+                                the held grant channel has filled the grant
+                                FIFO, with 32 new backlogs in paused class 3.
+                                CLASS_AGE 30
+test-top-release-idle-gap       At TIME_INC 0x10000000, two releases of one
+                                paced flow with the release list empty for
+                                2,100 cycles between them, so that their keys
+                                lie 2^23 to 2^24 ns apart (fails unless they
+                                do). No assertion may stop the run
+=============================== ================================================
+
+In the two alarm tests the expected cycle is derived from the listings of
+class 1 (the visibility cycle of the input that lists a tenant up to its
+decision) and the decision cycles of the grants, and each fails unless the
+count that reaches the limit starts at the refill outcome. CLASS_STATUS is
+read back to back, about every 4 cycles, so ALARM is checked to within that
+interval, and irq checks ERR_STARVATION to the cycle. The limit is written
+only after the class's last decision before the outcome.
+
 4.2 Random tests
 ----------------
 
