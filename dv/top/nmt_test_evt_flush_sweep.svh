@@ -150,6 +150,13 @@ class nmt_test_flush_event_sweep extends nmt_cmd_test_base;
     foreach (env.monitor.grants[i])
       nmt_tb_log::check(env.monitor.grants[i].flow == flow_a, $sformatf(
                         "grant of flushed flow %0d", env.monitor.grants[i].flow));
+
+    // The model runs only as far as the grants it checks, so a last grant
+    // after the last events brings its drop count up to date
+    add(flow_a, tenant, INV_WEIGHT_ONE, CMD_OK, "add of a after the sweep");
+    collect();
+    env.qm.add_frame(flow_a, LEN_MIN);
+    drain(4000, "grant of a after the sweep");
     close_checks(1'b1);
   endtask
 
