@@ -796,8 +796,7 @@ module nmt_ctl
   // Warning one cycle ahead of every cycle in which apply_valid can rise,
   // so that no decision is issued in an effect cycle before its command is
   // queued. It is raised before the checks are known.
-  assign ctl.apply_soon = !fast && !flush_wait_q && !remove_wait_q &&
-      (age >= AGE_W'(AGE_STATUS));
+  assign ctl.apply_soon = !fast && !flush_wait_q && !remove_wait_q && (age >= AGE_W'(AGE_STATUS));
 
   assign ctl.apply_op = opcode;
   assign ctl.apply_flow = ids.flow;
