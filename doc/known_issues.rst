@@ -390,7 +390,7 @@ fails for the reason given here and on nothing else.
        flow that starts at V_t takes every grant, and the fluid shares from
        their return. test-model-fair-lead holds the hand-worked case of the
        Normanton-TM Test Plan, section 3.4 (a lead of 12,288 bytes, 3,072 past
-       the bound) and seeds 18 and 40 of test-model-random (317 and 675 bytes
+       the bound) and seeds 18 and 27 of test-model-random (317 and 334 bytes
        past it), the only two of seeds 1 to 40 that break the bound (make
        test-model-random with MODEL_SEEDS set to 1 to 40). The case needs no
        refill delay or deferral, so the rules of specification section 6.5 are

@@ -341,7 +341,7 @@ test-model-random     Reference model under random closed-loop traffic, seeds 1
                       weights, queues that empty and refill, every grant fed to
                       the fluid-share checker
 test-model-fair-lead  The returning-flow case of section 3.4 and seeds 18 and
-                      40 of the random traffic above
+                      27 of the random traffic above
 test-vtime-wrap       nmt_vtime with virtual times and tags preset near the
                       2^48 wrap: old tags behind by more than 2^22 + 1 units
                       give S = V_p, leads below it give S = F, and rebase leads
@@ -424,8 +424,8 @@ least two other flows behind. The scenario tests that mark flows as
 permanently backlogged (test-top-fairness and the dominant-flow tests) check
 the lag side as well.
 
-Seeds 18 and 40 of seeds 1 to 40 of the random model traffic break the bound
-with a flow ahead of the fluid by 317 and 675 bytes past it. The case
+Seeds 18 and 27 of seeds 1 to 40 of the random model traffic break the bound
+with a flow ahead of the fluid by 317 and 334 bytes past it. The case
 reduces to the one of test-model-fair-lead. Two flows of weight 0.25 are
 served alone, one frame each, while the tenant's other weights stay idle, so
 V_t gains only 4,608 tag units while their finish tags reach 36,864. They go
@@ -437,7 +437,7 @@ flow two thirds, so after its fourth grant it leads by 12,288 bytes. Every
 choice in the case is the one that WF2Q+ makes with the next frame of the
 granted flow known, because the tenant defers at each grant, so the refill
 delay and the deferral rule of section 6.5 are not the cause. The fluid
-counts correctly by the requirement's definition. In seeds 18 and 40 the
+counts correctly by the requirement's definition. In seeds 18 and 27 the
 same divergence shows as listed flows that are behind in the fluid but not
 yet eligible under V_t. The lead is a property of the WF2Q+ virtual time,
 which advances by L x sigma_t over all of the tenant's weight, idle or not,

@@ -50,7 +50,7 @@ test-model-random: $(MODEL_BUILD)/test_model_random
 test-model-fair-lead: $(MODEL_BUILD)/test_fair_lead $(MODEL_BUILD)/test_model_random
 	status=0; \
 	$(MODEL_BUILD)/test_fair_lead || status=1; \
-	$(MODEL_BUILD)/test_model_random 18 40 || status=1; \
+	$(MODEL_BUILD)/test_model_random 18 27 || status=1; \
 	exit $$status
 
 test-model-fluid: $(MODEL_BUILD)/test_fluid

@@ -53,9 +53,9 @@ static void decide(uint64_t cycle, uint32_t want, uint32_t reply_len) {
  *                back with (13824, 23040), the refill clamps V_t to 13824
  *   600  flow 3  V_t 16128, deferred, back with (23040, 32256)
  *   700  flow 3  V_t 25344, deferred, back with (32256, 41472)
- *   800  flow 3  V_t 34560, F_h 41472 after V' 36864: flow 2 chosen, as
- *                each deferral gave the flow it left listed (1, 2, 1) the
- *                listing time of its grant
+ *   800  flow 3  V_t 34560, F_h 41472 after V' 36864: flow 1 chosen, as
+ *                flows 1 and 2 tie at F 73728 and each deferral left them
+ *                listed with their listing times, flow 1 first
  *
  * From 424 flows 1, 2 and 3 are all backlogged, so the fluid gives flow 3
  * two thirds of each grant. After the grant at 800 flow 3 holds 36,864
@@ -91,8 +91,8 @@ static void returning_flows(void) {
   decide(800, 3, 0);
 
   /* Drain */
-  decide(900, 2, 0);
-  decide(1000, 1, 0);
+  decide(900, 1, 0);
+  decide(1000, 2, 0);
 }
 
 int main(void) {
