@@ -591,6 +591,31 @@ test-top-inflight-cmd       Move and reweight of a granted flow whose post-grant
                             event's visibility, one cycle before it, in the same
                             cycle and one cycle after it (fails unless every
                             case is reached)
+test-top-effect-decision    Remove, flush and move of a committed head, and a
+                            configure that moves a listed tenant into a higher
+                            class, with the tenant's class paused and resumed
+                            so that its first decision may fall from six
+                            cycles before to six cycles after the command's
+                            effect cycle. No grant decided in or after the
+                            effect cycle may go against the command (fails
+                            unless each kind meets a decision in its effect
+                            cycle)
+test-top-readd-pending      A flow granted alone, its post-grant event held
+                            300 cycles and its removal pending, then an idle
+                            flow of the tenant removed and added again 0 to 40
+                            cycles after that event's visibility. Both
+                            commands must complete with CMD_OK (fails unless
+                            three removes fall 10 to 20 cycles after the
+                            event)
+test-top-release-slew       A waiting flow paced at 800 ns a byte moved to an
+                            inactive tenant, TIME_INC raised for about three
+                            cycles from 12 cycles after the move, and an event
+                            for another flow of that tenant visible from 2
+                            cycles before to 14 cycles after the release. The
+                            released flow must be granted first whenever its
+                            release is visible no later than the event (fails
+                            unless eight events fall 0 to 15 cycles after the
+                            release)
 test-top-defer-paced        A tenant deferred 150 to 250 cycles at each grant
                             beside a flow paced at 10 Gb/s in another tenant of
                             the same class, with the release bound on every
