@@ -160,9 +160,16 @@ fails for the reason given here and on nothing else.
      - Fails on seed birch, which breaks the fluid-share bound once: flow
        2542 of tenant 9 leads its fluid share by 9,316.7 bytes at grant
        1,436, 100.7 bytes past one maximum frame. Every grant of the run
-       matches the model. The cause of the lead has not been traced, and it
-       is not known whether it is the case of the row "Fairness with
-       intermittent queues". Seed amber passes.
+       matches the model, and seed amber passes. No flow of tenant 9 returns
+       from idle or from the release list here. The tenant's sigma is
+       programmed over twelve flows, of which the scenario adds six (weight
+       4.5 of 11.75), so V_t advances at about 38% of the fluid's pace. Two
+       flows of weight 0.5 left with finish tags far ahead of V_t by large
+       frames wait for it while flow 2542, alone eligible after the clamp,
+       takes two large frames in a row. The case is the same property of the
+       programmed sigma_t as the row "Fairness with intermittent queues". The
+       seed passed before decisions waited for the command of their own
+       cycle, which changed the decision cycles of the run.
    * - test-top-one-per-slot
      - Fails, because decisions do not issue at one per slot yet. On the
        model build (the reduced top with the behavioural engine model) the
@@ -213,7 +220,8 @@ fails for the reason given here and on nothing else.
        Each of the 61 commands in its window (reweights and re-rates of
        class-0 tenants) has 46 to 48 of the 48 slots from 16 slots before
        its effect cycle to N_REF after it without a class-0 decision, and
-       CNT_COMMAND_SLOTS, which the sequencer does not drive, stays at zero.
+       CNT_COMMAND_SLOTS, which the test needs to stay still, counts the
+       slots that the commands cost (1,391 over 62 commands).
        The sequencer applies each command alone, no decision carries the
        EXTRACT option, and the class is decided about once every 38 slots
        (392 grants in 30,000 cycles), so the check needs both the command
@@ -262,6 +270,22 @@ fails for the reason given here and on nothing else.
        also applies later, so an alarm of that class that falls due in
        between waits until the command has been applied and rises only if
        the class still waits.
+   * - test-top-alarm-passed-over, test-top-alarm-alone
+     - Fail, because the alarm comes late by the lag of the row above. In
+       both, the class is listed by a refill outcome that the sequencer
+       applies well after its cycle, behind a burst of class-3 new backlogs
+       or a full grant FIFO, and the alarm rises only when the listing is
+       applied. The expected alarm cycle comes from the grants and the
+       listing rules, and CLASS_STATUS is read about every four cycles, so
+       the check holds ALARM to that bracket and ERR_STARVATION to the cycle
+       through irq.
+   * - Reference model, buckets of tenants that are not shaped
+     - The model neither fills nor charges the bucket of a tenant whose rate
+       is zero, and keeps tenant and class tokens wider than the RTL, so they
+       never wrap. The block specification, section 6.9, charges every grant
+       and wraps the tokens at their width. A tenant granted while not
+       shaped and given a rate later starts from other tokens in the model
+       than in the block. Found by reading, not tested.
    * - Release times of lagging jobs
      - The sequencer may apply an input long after its logical cycle, and the
        release routes need the time base of that cycle. The last 2,048

@@ -618,7 +618,7 @@ test-top-effect-decision    Remove, flush and move of a committed head, and a
                             effect cycle may go against the command (fails
                             unless each kind meets a decision in its effect
                             cycle)
-test-top-readd-pending      A flow granted alone, its post-grant event held
+test-top-pending-readd      A flow granted alone, its post-grant event held
                             300 cycles and its removal pending, then an idle
                             flow of the tenant removed and added again 0 to 40
                             cycles after that event's visibility. Both

@@ -3,7 +3,7 @@
 # ============================================================================
 EFFECT_TOP_TB := $(BUILD)/top/reduced/Vnmt_top_tb
 
-EFFECT_TESTS := test-top-effect-decision test-top-readd-pending \
+EFFECT_TESTS := test-top-effect-decision test-top-pending-readd \
                 test-top-release-slew
 .PHONY: $(EFFECT_TESTS)
 TESTS += $(EFFECT_TESTS)
@@ -23,5 +23,5 @@ test-top-release-slew: $(EFFECT_TOP_TB)
 # ----------------------------------------------------------------------------
 # Commands after a pending removal
 # ----------------------------------------------------------------------------
-test-top-readd-pending: $(EFFECT_TOP_TB)
+test-top-pending-readd: $(EFFECT_TOP_TB)
 	$(call top_run,reduced,effect_readd,sphene,513)
