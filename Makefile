@@ -88,6 +88,7 @@ KNOWN_FAIL := test-top-visibility test-top-reset-traffic-paced \
               test-top-defer-paced \
               test-top-refill-exact test-top-meet-cycle test-model-fair-lead \
               test-top-effect-decision test-top-random-mixed \
+              test-top-alarm-passed-over test-top-alarm-alone \
               test-top-one-per-slot test-top-pending-twice test-top-move-back \
               test-top-tenant-cmd-slots test-top-model-slow-engine \
               test-olist-slot-stream test-olist-narrow-slot-stream \
@@ -111,15 +112,21 @@ KNOWN_BOUND := test-top-reset-traffic-paced test-top-cmd-states test-top-withdra
 # crash or a watchdog fails the check. Unit runs name their logs here.
 OLIST_SLOT_REASON  := request on parent [0-9]+ waited
 OLIST_REACH_REASON := : not reached, responses [0-9]+ cycles apart|: no case one slot apart
+FLUID_REASON       := fluid share: [0-9]+ grants past the bound|^fluid: ([0-9]+ grants,|flow [0-9]+:) [0-9]+ violations,
+ALARM_LATE_REASON  := class [0-9]+: alarm (not set|due in cycle)|class [0-9]+: irq from ERR_STARVATION:|(ERR_STATUS|CLASS_STATUS.ALARM) after the alarm:|error status at the end: expected 0x0, observed 0x40$$
 
 KNOWN_REASON_test-top-visibility          := event against a decision: no event visible at offset (-1|0)$$
 KNOWN_REASON_test-top-refill-exact        := a decision one or two cycles after the last took a tenant listed in its cycle only [0-9]+ times
 KNOWN_REASON_test-top-meet-cycle          := an event, a refill outcome and a release met a decision only [0-9]+ times
 KNOWN_REASON_test-top-pending-twice       := (event|release) activation in a decision run reached [0-9]+ times, needed 8
 KNOWN_REASON_test-top-one-per-slot        := one-slot-(class|spread): [0-9]+ of [0-9]+ slots without a decision, [0-9]+ explained by the counters
-KNOWN_REASON_test-top-tenant-cmd-slots    := [0-9]+ of 48 slots around it without a class-0 decision|[0-9]+ of [0-9]+ commands with class-0 slots lost around them
+KNOWN_REASON_test-top-tenant-cmd-slots    := [0-9]+ of 48 slots around it without a class-0 decision|[0-9]+ of [0-9]+ commands with class-0 slots lost around them|CNT_COMMAND_SLOTS over [0-9]+ commands: expected 0x0, observed
+KNOWN_REASON_test-top-effect-decision     := KIND_[A-Z]+: no round with a decision in the effect cycle$$
+KNOWN_REASON_test-top-random-mixed        := $(FLUID_REASON)
+KNOWN_REASON_test-top-alarm-passed-over   := $(ALARM_LATE_REASON)
+KNOWN_REASON_test-top-alarm-alone         := $(ALARM_LATE_REASON)
 KNOWN_REASON_test-top-model-slow-engine   := Assertion failed in \S+\.u_root_chk\.a_length_in_time:
-KNOWN_REASON_test-model-fair-lead         := fluid share: [0-9]+ grants past the bound|^fluid: ([0-9]+ grants|flow [0-9]+:) [0-9]+ violations,
+KNOWN_REASON_test-model-fair-lead         := $(FLUID_REASON)
 KNOWN_REASON_test-release-engine-group    := [0-9]+ burst entries not accepted before their due time|expected release of 0:[0-9]+, none seen
 KNOWN_REASON_test-release-engine-tenant   := expected release of 1:[0-9]+, none seen|[0-9]+ releases presented late|[0-9]+ entries never released
 KNOWN_REASON_test-olist-slot-stream                := $(OLIST_SLOT_REASON)

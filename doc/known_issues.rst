@@ -221,7 +221,7 @@ fails for the reason given here and on nothing else.
        class-0 tenants) has 46 to 48 of the 48 slots from 16 slots before
        its effect cycle to N_REF after it without a class-0 decision, and
        CNT_COMMAND_SLOTS, which the test needs to stay still, counts the
-       slots that the commands cost (1,391 over 62 commands).
+       slots that the commands cost (1,371 over 62 commands).
        The sequencer applies each command alone, no decision carries the
        EXTRACT option, and the class is decided about once every 38 slots
        (392 grants in 30,000 cycles), so the check needs both the command
