@@ -137,9 +137,11 @@ module nmt_sched_release_time
   assign front_pick   = front_change ? change_cycle_q[0] : front_floor;
   assign change_pop   = rst_n && front_change;
 
+  // The cycle count is itself in reset, so a one-cycle reset would leave
+  // its old value here; zero is the count of the first cycle after reset.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      front_last_q <= now;
+      front_last_q <= '0;
       inc_front_q  <= '0;
     end else begin
       front_last_q <= front_pick;
