@@ -799,7 +799,8 @@ tests are listed in the following table.
 ====================== ========================================================
 Target                 Drives and checks
 ====================== ========================================================
-test-top-random-mixed  Two seeds, reduced build
+test-top-random-mixed  Seed amber, reduced build. Seed birch runs alone as
+                       test-top-random-mixed-birch
 test-top-random-bursts Two seeds with bursts of arrivals, reduced build
 test-top-full-random   One seed at the full build
 test-top-pace-random   Two seeds with 30% paced flows and 25% shaped tenants,

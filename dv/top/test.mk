@@ -81,7 +81,8 @@ endef
 # ----------------------------------------------------------------------------
 TOP_TESTS := test-top-regs test-top-timebase test-top-reset test-top-walk-end \
              test-top-cmdq test-top-full-reset \
-             test-top-random-mixed test-top-random-bursts test-top-full-random
+             test-top-random-mixed test-top-random-mixed-birch test-top-random-bursts \
+             test-top-full-random
 .PHONY: $(TOP_TESTS)
 TESTS += $(TOP_TESTS)
 
@@ -108,6 +109,8 @@ test-top-full-reset: $(BUILD)/top/full/Vnmt_top_tb
 # Random traffic against the reference model and the fluid-share checker
 test-top-random-mixed: $(BUILD)/top/reduced/Vnmt_top_tb
 	$(call top_run,reduced,random_mixed,amber,81)
+
+test-top-random-mixed-birch: $(BUILD)/top/reduced/Vnmt_top_tb
 	$(call top_run,reduced,random_mixed,birch,82)
 
 test-top-random-bursts: $(BUILD)/top/reduced/Vnmt_top_tb
