@@ -73,6 +73,7 @@ module nmt_sched_chk
     input logic                                       hold_take,
     input logic                                       hold_fill,
     input logic            [$clog2(REFILL_DEPTH)-1:0] held,
+    input logic            [$clog2(REFILL_DEPTH)-1:0] refill_head,
     input refill_request_t                            refill_entry       [REFILL_DEPTH],
     input logic                                       result_done,
     input tenant_id_t                                 record_tenant,
@@ -128,6 +129,8 @@ module nmt_sched_chk
     input logic drain_hold,
     input logic pending_empty
 );
+
+  typedef logic [$clog2(REFILL_DEPTH)-1:0] refill_ptr_t;
 
   function automatic logic in_flight(input tenant_id_t probe);
     logic found;
@@ -286,14 +289,18 @@ module nmt_sched_chk
   assert property (@(posedge clk) disable iff (!rst_n) hold_take |-> !hold_open)
   else $error("event lane held a second refill entry");
 
+  // Open entry whose outcome cycle has come
+  function automatic logic entry_owes(input refill_ptr_t index);
+    return refill_valid[index] && !(refill_filled[index] && refill_void[index]) &&
+        cycle_le(refill_entry[index].start + cycle_t'(N_REF), now);
+  endfunction
+
   // No refill outcome due at or before a decision's cycle is still unformed.
   function automatic logic outcome_owed();
     logic found;
     found = 1'b0;
     for (int unsigned index = 0; index < REFILL_DEPTH; index++) begin
-      if (refill_valid[index] && !(refill_filled[index] && refill_void[index]) && cycle_le(
-              refill_entry[index].start + cycle_t'(N_REF), now
-          )) begin
+      if (entry_owes(refill_ptr_t'(index))) begin
         found = 1'b1;
       end
     end
@@ -433,6 +440,23 @@ module nmt_sched_chk
 
   c_refill_port_wait :
   cover property (@(posedge clk) disable iff (!rst_n) refill_port_wait);
+
+  // An entry behind the head owes its outcome while the head owes none, as
+  // when a refill restarted behind an entry held by the event lane comes due
+  // and that entry is then filled void.
+  function automatic logic owed_behind_head();
+    logic found;
+    found = 1'b0;
+    for (int unsigned index = 0; index < REFILL_DEPTH; index++) begin
+      if ((refill_ptr_t'(index) != refill_head) && entry_owes(refill_ptr_t'(index))) begin
+        found = 1'b1;
+      end
+    end
+    return found && !entry_owes(refill_head);
+  endfunction
+
+  c_outcome_owed_behind_head :
+  cover property (@(posedge clk) disable iff (!rst_n) owed_behind_head());
 
 
   // --------------------------------------------------------------------------
@@ -658,6 +682,7 @@ bind nmt_sched nmt_sched_chk u_sched_chk (
     .hold_take           (lane_hold_valid && lane_hold_ready),
     .hold_fill           (lane_hold_fill),
     .held                (u_refill.held_q),
+    .refill_head         (u_refill.head_q),
     .refill_entry        (u_refill.entry_q),
     .result_done         (result_done),
     .record_tenant       (tenant_q),
