@@ -4,7 +4,8 @@
 PIPELINE_TOP_TB := $(BUILD)/top/reduced/Vnmt_top_tb
 
 PIPELINE_TESTS := test-top-stress test-top-stress-cmd test-top-inflight-cmd \
-                  test-top-defer-paced test-top-refill-exact test-top-meet-cycle
+                  test-top-defer-paced test-top-refill-exact test-top-meet-cycle \
+                  test-top-refill-restart
 .PHONY: $(PIPELINE_TESTS)
 TESTS += $(PIPELINE_TESTS)
 
@@ -34,3 +35,6 @@ test-top-refill-exact: $(PIPELINE_TOP_TB)
 
 test-top-meet-cycle: $(PIPELINE_TOP_TB)
 	$(call top_run,reduced,meet_cycle,gangue,441)
+
+test-top-refill-restart: $(PIPELINE_TOP_TB)
+	$(call top_run,reduced,refill_restart,hearth,451)
