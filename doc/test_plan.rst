@@ -648,6 +648,17 @@ test-top-meet-cycle         The same class with six paced flows, so that an
                             event, a refill outcome and a release are applied in
                             the cycle of a decision (fails unless the model
                             counts eight)
+test-top-refill-restart     A heavy one-flow tenant of class 7 whose post-grant
+                            event, held up to 300 cycles, reports EMPTY and is
+                            followed within N_REF by a new backlog, so that its
+                            headless refill restarts. 18 other tenants of the
+                            class see grants answered 40 to 400 cycles late and
+                            bursts of new backlogs. The class decision after
+                            the restart's outcome must see the tenant listed
+                            (fails unless eight restarts have a post-grant
+                            event of another tenant of the class in the refill
+                            before the restart and a class decision less than
+                            N_REF after the outcome)
 test-top-pending-twice      48 backlogged tenants in class 0, and two one-flow
                             tenants of the class activated in 32 rounds, one by
                             an event and one by the release of its paced flow.
