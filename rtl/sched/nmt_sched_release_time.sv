@@ -210,14 +210,29 @@ module nmt_sched_release_time
   assign front_lag = now - front_pick;
   assign job_lag   = now - job_request;
 
+  // The release list takes its first cycle from here in the first cycle
+  // after reset, so these leave reset as cycle zero at time zero. Loaded from
+  // the old cycle count, a one-cycle reset would hold the list at that cycle.
   always_ff @(posedge clk) begin
-    time_now_q         <= time_now;
-    front_cycle        <= front_pick;
-    front_inc          <= front_change ? change_inc_q[0] : inc_front_q;
-    front_exact_q      <= front_change;
+    if (!rst_n) begin
+      time_now_q     <= '0;
+      front_cycle    <= '0;
+      front_inc      <= '0;
+      front_exact_q  <= 1'b0;
+      front_bypass_q <= 1'b1;
+      front_far_q    <= 1'b0;
+    end else begin
+      time_now_q     <= time_now;
+      front_cycle    <= front_pick;
+      front_inc      <= front_change ? change_inc_q[0] : inc_front_q;
+      front_exact_q  <= front_change;
+      front_bypass_q <= front_pick == now;
+      front_far_q    <= 32'(front_lag) >= DEPTH - 1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
     front_exact_time_q <= change_time_q[0];
-    front_bypass_q     <= front_pick == now;
-    front_far_q        <= 32'(front_lag) >= DEPTH - 1;
     front_anchor_q     <= front_anchor_time;
     front_back_q       <= BACK_W'(LAG_W'(front_anchor_cycle - front_pick)) * BACK_W'(inc_front_q);
     job_bypass_q       <= job_request == now;
