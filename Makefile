@@ -79,7 +79,7 @@ $(BUILD)/elab/top_full.ok: | $(BUILD)/elab/top_reduced.ok
 # here must have an entry in doc/known_issues.rst. A listed test that passes,
 # or that fails on anything but its listed reason, fails the run, so that
 # the list stays true and every other check of a listed test still counts.
-KNOWN_FAIL := test-top-visibility test-top-reset-traffic-paced \
+KNOWN_FAIL := test-top-visibility test-top-reset-traffic-paced test-top-reset-short-release \
               test-release-engine-group test-release-engine-tenant \
               test-top-cmd-states \
               test-top-withdraw test-top-flush \
@@ -101,7 +101,8 @@ KNOWN_FAIL := test-top-visibility test-top-reset-traffic-paced \
 # model prints the misses on a BOUND line instead of failing them. Each must
 # miss the bound at least once, and must pass every other check or fail only
 # for its reason below.
-KNOWN_BOUND := test-top-reset-traffic-paced test-top-cmd-states test-top-withdraw \
+KNOWN_BOUND := test-top-reset-traffic-paced test-top-reset-short-release test-top-cmd-states \
+               test-top-withdraw \
                test-top-flush test-top-pace-alone test-top-pace-slew test-top-pace-idle \
                test-top-shape-range test-top-release-wrap test-top-pace-random \
                rate-top-paced test-top-defer-paced test-top-pending-twice test-top-move-back

@@ -109,6 +109,7 @@ fails for the reason given here and on nothing else.
        test-top-release-wrap        54      54    228
        test-top-pace-random         49      49    162
        test-top-reset-traffic-paced 2       2     372
+       test-top-reset-short-release 1       1     42
        test-top-withdraw            4       4     8
        test-top-flush               1       1     43
        test-top-cmd-states          1       1     44

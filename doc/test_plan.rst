@@ -931,6 +931,13 @@ test-top-first-access          AXI4-Lite read and write offered in cycle 0
                                completion in the first cycle after the walk
 test-top-reset-traffic-paced   The same with a flow paced at 10 Mb/s waiting in
                                the release list at each reset
+test-top-reset-short-release   Reset of one cycle after 6,000 idle cycles, then
+                               a paced flow whose first frame passes through
+                               the release list and an unpaced rival of the
+                               same class backlogged 300 cycles later. The
+                               paced flow must be granted first, so a release
+                               list held at the cycle count of before the reset
+                               fails it
 ============================== ================================================
 
 8. Rate scenario
