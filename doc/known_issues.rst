@@ -105,17 +105,17 @@ fails for the reason given here and on nothing else.
        test-top-pace-alone          24      24    43
        test-top-pace-slew           24      24    55
        test-top-pace-idle           8       8     43
-       test-top-shape-range         107     107   82
+       test-top-shape-range         106     106   82
        test-top-release-wrap        54      54    228
-       test-top-pace-random         49      49    162
+       test-top-pace-random         46      46    221
        test-top-reset-traffic-paced 2       2     372
        test-top-reset-short-release 1       1     42
        test-top-withdraw            4       4     8
        test-top-flush               1       1     43
-       test-top-cmd-states          1       1     44
+       test-top-cmd-states          1       1     43
        test-top-move-back           4       4     47
-       test-top-defer-paced         21      21    90
-       test-top-pending-twice       6       6     171
+       test-top-defer-paced         20      20    41
+       test-top-pending-twice       7       7     154
        rate-top-paced               1       1     108,685
        ============================ ======= ===== ==============
 
@@ -213,8 +213,8 @@ fails for the reason given here and on nothing else.
        apart, none of the 32 event activations and none of the 32 release
        activations falls in the cycle of a class-0 decision with class-0
        decisions one slot before and after it, where eight of each are
-       needed. It also misses the release bound for the paced flow (6
-       decisions up to 171 cycles late), like the other pacing tests. No
+       needed. It also misses the release bound for the paced flow (7
+       decisions up to 154 cycles late), like the other pacing tests. No
        tenant is decided twice within N_REF cycles, and every grant matches
        the model.
    * - test-top-tenant-cmd-slots
