@@ -246,12 +246,11 @@ fails for the reason given here and on nothing else.
      - The command unit learns that a flow became free when the sequencer
        applies the remove or flush, and for a pending removal at its
        post-grant event or release. Under load this can be well after the
-       logical cycle. A remove posts its result once the sequencer has
+       logical cycle. A remove posts its result only once the sequencer has
        applied it, so the next command sees a flow that the remove made free
-       as free, unless the result was posted late (row below). A removal
-       that waits for a post-grant event or a release is seen as ended by
-       commands only when the sequencer applies that input, so a command in
-       between still finds the removal pending. The event
+       as free. A removal that waits for a post-grant event or a release is
+       seen as ended by commands only when the sequencer applies that input,
+       so a command in between still finds the removal pending. The event
        checks take a remove or flush at its effect cycle and the end of a
        pending removal at the post-grant event, but only the sequencer knows
        whether a flow waits in the release list. A paced flow that is listed
@@ -261,24 +260,6 @@ fails for the reason given here and on nothing else.
        pending until the sequencer applies its release. An unflagged event in
        that time is coalesced and a post-grant event gives
        ERR_EVT_UNEXPECTED, where the specification gives ERR_EVT_FLOW.
-   * - Commands after a late remove result
-     - A remove whose flow the sequencer has not reported free or pending
-       255 cycles after its effect cycle posts its result then, with the
-       time of its effect cycle, so that the result is in the result queue
-       within the 256 cycles of specification section 5.1. The command unit
-       keeps the flow removal-pending and marked as owed the sequencer's
-       report. A later remove, move, set flow weight or set flow rate of that
-       flow, or an add of its id, holds its effect until the report has come
-       and then makes its checks again, so that they see the state the
-       remove left. Its effect cycle is then at least N_VIS + 1 cycles after
-       the report, later than specification section 5.1 gives. This happens
-       only when the sequencer lags a remove by more than 255 cycles and a
-       command names the same flow before the sequencer has caught up. Other
-       commands do not wait, and neither does a flush of the flow's tenant,
-       because neither its checks nor the sequencer's flush walk read the
-       command unit's record of the flow. test-top-stress-cmd-lag posts one
-       late remove result on each of its seeds, but none of its commands
-       names a removed flow again, so no test of make test reaches the hold.
    * - Starvation alarm limits
      - The age count follows the decision timeline, and the tenant taken by
        a decision leaves its class's count at the decision. The sequencer
@@ -325,7 +306,7 @@ fails for the reason given here and on nothing else.
        real-time paths of the Normanton-TM Scheduler Design keep no lag.
    * - Command unit file size
      - nmt_sched_cmd.sv holds about 700 lines of logic after the flush walk
-       was split off (nmt_sched_cmd_flush.sv), and nmt_ctl.sv about 790
+       was split off (nmt_sched_cmd_flush.sv), and nmt_ctl.sv about 910
        lines. Neither is split further.
    * - test-olist-slot-stream, test-olist-narrow-slot-stream
      - Fail, because operations on one parent do not overlap yet. Each

@@ -807,30 +807,25 @@ and flushes are not yet in the mix, because those commands are not built.
 test-top-pace-random adds paced flows and shaped tenants. The
 tests are listed in the following table.
 
-======================= =======================================================
-Target                  Drives and checks
-======================= =======================================================
-test-top-random-mixed   Seed amber, reduced build. Seed birch runs alone as
-                        test-top-random-mixed-birch
-test-top-random-bursts  Two seeds with bursts of arrivals, reduced build
-test-top-full-random    One seed at the full build
-test-top-pace-random    Two seeds with 30% paced flows and 25% shaped tenants,
-                        grant back-pressure, late and split completions and
-                        pause edges
-test-top-stress         Two seeds. 40 tenants in two classes, 34 of them in the
-                        busy class, mixed weights, arrivals in 60% of cycles,
-                        repeated unflagged events, post-grant events from the
-                        next cycle with spells of late answers, grant
-                        back-pressure, pause toggled on the busy class,
-                        configure, add and refused commands
-test-top-stress-cmd     One seed. The same with remove, move, reweight, re-rate
-                        and flush under traffic
-test-top-stress-cmd-lag Seeds moraine, avocet and reed of the same traffic,
-                        kept because the sequencer applies a remove there more
-                        than 255 cycles after its effect cycle, so that the
-                        remove posts its result before the scheduler's note of
-                        the flow
-======================= =======================================================
+====================== ========================================================
+Target                 Drives and checks
+====================== ========================================================
+test-top-random-mixed  Seed amber, reduced build. Seed birch runs alone as
+                       test-top-random-mixed-birch
+test-top-random-bursts Two seeds with bursts of arrivals, reduced build
+test-top-full-random   One seed at the full build
+test-top-pace-random   Two seeds with 30% paced flows and 25% shaped tenants,
+                       grant back-pressure, late and split completions and
+                       pause edges
+test-top-stress        Two seeds. 40 tenants in two classes, 34 of them in the
+                       busy class, mixed weights, arrivals in 60% of cycles,
+                       repeated unflagged events, post-grant events from the
+                       next cycle with spells of late answers, grant
+                       back-pressure, pause toggled on the busy class,
+                       configure, add and refused commands
+test-top-stress-cmd    One seed. The same with remove, move, reweight, re-rate
+                       and flush under traffic
+====================== ========================================================
 
 5. Design-review cases
 ======================

@@ -4,11 +4,8 @@
 module nmt_ctl_chk
   import nmt_pkg::*;
 #(
-    parameter int unsigned NUM_FLOWS  = FLOWS,
     parameter int unsigned AGE_W      = 5,
-    parameter int unsigned AGE_READ   = 1,
-    parameter int unsigned AGE_STATUS = N_VIS - 1,
-    parameter int unsigned AGE_HELD   = N_VIS + 1
+    parameter int unsigned AGE_STATUS = N_VIS - 1
 ) (
     input logic                         clk,
     input logic                         rst_n,
@@ -21,10 +18,6 @@ module nmt_ctl_chk
     input logic        [     AGE_W-1:0] age,
     input logic                         fast,
     input logic                         restart,
-    input cmd_op_e                      opcode,
-    input flow_id_t                     cmd_flow,
-    input logic                         note_take,
-    input flow_id_t                     note_flow,
     input logic                         result_valid,
     input cmd_result_t                  result,
     input logic        [          31:0] result_time,
@@ -47,13 +40,11 @@ module nmt_ctl_chk
   localparam longint unsigned WEIGHT_ONE = 64'd1 << 32;
   localparam int unsigned PENDING = 16;
   localparam int unsigned PENDING_W = $clog2(PENDING);
-  localparam int unsigned FLOW_ADDR_W = $clog2(NUM_FLOWS);
 
   logic take;
   logic owed;
   logic sigma_seen;
   logic rate_seen;
-  logic read_owed;
 
   assign take = cmd_valid && cmd_ready;
 
@@ -148,11 +139,10 @@ module nmt_ctl_chk
   else $error("command accepted in cycle %0d took effect in cycle %0d", oldest, cycle);
 
   // A command taken in its acceptance cycle, after the walk, takes effect
-  // exactly N_VIS later unless the scheduler holds the effect or its flow
-  // is owed a note.
+  // exactly N_VIS later unless the scheduler holds the effect.
   a_effect_exact :
   assert property (@(posedge clk) disable iff (!rst_n)
-      exact_owed && (cycle == exact_due) && !read_owed |-> result_valid || apply_valid)
+      exact_owed && (cycle == exact_due) |-> result_valid || apply_valid)
   else $error("command accepted in cycle %0d did not take effect N_VIS later", oldest);
 
   a_checks_in_time :
@@ -164,11 +154,8 @@ module nmt_ctl_chk
   // Results and effects
   // --------------------------------------------------------------------------
   // A flush posts its result after the scheduler's walk, and a remove after
-  // the scheduler's note of the flow or without it, each with the time of
-  // its effect cycle. A result enters the result queue one cycle after it
-  // is posted here, and a remove's must be there within 256 cycles of E.
+  // the scheduler's note of the flow, each with the time of its effect cycle.
   localparam int unsigned REMOVE_RESULT_LIMIT = 256;
-  localparam int unsigned RESULT_PATH = 1;
 
   logic               held_op;
   logic               held_result;
@@ -205,8 +192,7 @@ module nmt_ctl_chk
   else $error("flush or remove result time is not the time of its effect cycle");
 
   a_remove_result_in_time :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      remove_age <= REMOVE_RESULT_LIMIT - RESULT_PATH)
+  assert property (@(posedge clk) disable iff (!rst_n) remove_age <= REMOVE_RESULT_LIMIT)
   else $error("remove result more than %0d cycles after its effect", REMOVE_RESULT_LIMIT);
 
   a_refused :
@@ -236,69 +222,6 @@ module nmt_ctl_chk
       (64'(recip_weight) * 64'(inv_weight) >= WEIGHT_ONE) &&
       (64'(recip_weight - 1'b1) * 64'(inv_weight) < WEIGHT_ONE))
   else $error("weight %0d for inverse weight %0d", recip_weight, inv_weight);
-
-  // --------------------------------------------------------------------------
-  // Flows owed a note
-  // --------------------------------------------------------------------------
-  // A flow is owed a note from a remove result posted without the
-  // scheduler's note of it until that note is taken. A command whose flow
-  // read finds its flow owed must take no effect and post no result from
-  // that read, and runs its checks again once the note has been taken.
-  logic owed_flows    [NUM_FLOWS];
-  logic names_flow;
-  logic flow_in_range;
-  logic note_now;
-  logic flow_owed;
-
-  assign names_flow = (opcode == CMD_ADD_FLOW) || (opcode == CMD_REMOVE_FLOW) ||
-      (opcode == CMD_MOVE_FLOW) || (opcode == CMD_SET_FLOW_WEIGHT) ||
-      (opcode == CMD_SET_FLOW_RATE);
-  assign flow_in_range = 32'(cmd_flow) < NUM_FLOWS;
-  assign note_now = note_take && (note_flow == cmd_flow);
-  assign flow_owed = names_flow && flow_in_range && owed_flows[FLOW_ADDR_W'(cmd_flow)];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int index = 0; index < NUM_FLOWS; index++) begin
-        owed_flows[index] <= 1'b0;
-      end
-    end else begin
-      if (note_take) begin
-        owed_flows[FLOW_ADDR_W'(note_flow)] <= 1'b0;
-      end
-      if (result_valid && (result.opcode == CMD_REMOVE_FLOW) && (result.status == CMD_OK) &&
-          !note_now) begin
-        owed_flows[FLOW_ADDR_W'(cmd_flow)] <= 1'b1;
-      end
-    end
-  end
-
-  // A note taken in the cycle of the read counts as taken before it.
-  always_ff @(posedge clk) begin
-    if (!rst_n || take || restart) begin
-      read_owed <= 1'b0;
-    end else if ((age == AGE_W'(AGE_READ)) && flow_owed && !note_now) begin
-      read_owed <= 1'b1;
-    end
-  end
-
-  a_no_owed_read :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      result_valid || (apply_valid && !apply_hold) |-> !read_owed)
-  else $error("command on flow %0d used a read made while its note was owed", cmd_flow);
-
-  a_owed_resumed :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      read_owed && !flow_owed && (age == AGE_W'(AGE_HELD)) |-> restart)
-  else $error("command on flow %0d still held after its note", cmd_flow);
-
-  c_remove_late :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      result_valid && (result.opcode == CMD_REMOVE_FLOW) && (result.status == CMD_OK) &&
-      !note_now);
-
-  c_owed_read :
-  cover property (@(posedge clk) disable iff (!rst_n) read_owed && restart);
 
   a_walk_stays_done :
   assert property (@(posedge clk) disable iff (!rst_n) walk_done |=> walk_done)
@@ -343,11 +266,8 @@ endmodule
 
 `ifndef SYNTHESIS
 bind nmt_ctl nmt_ctl_chk #(
-    .NUM_FLOWS (NUM_FLOWS),
     .AGE_W     (AGE_W),
-    .AGE_READ  (AGE_READ_FLOW),
-    .AGE_STATUS(AGE_STATUS),
-    .AGE_HELD  (AGE_HELD)
+    .AGE_STATUS(AGE_STATUS)
 ) u_ctl_chk (
     .clk             (clk),
     .rst_n           (rst_n),
@@ -360,10 +280,6 @@ bind nmt_ctl nmt_ctl_chk #(
     .age             (age),
     .fast            (fast),
     .restart         (restart),
-    .opcode          (opcode),
-    .cmd_flow        (ids.flow),
-    .note_take       (note_take),
-    .note_flow       (ctl.note_flow),
     .result_valid    (csr.result_valid),
     .result          (result),
     .result_time     (csr.result_time),

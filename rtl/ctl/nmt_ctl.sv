@@ -66,14 +66,6 @@ module nmt_ctl
   localparam int unsigned AGE_HELD = N_VIS + 1;
   localparam int unsigned AGE_W = $clog2(AGE_HELD + 1);
 
-  // A remove waits for the scheduler's note of its flow up to NOTE_WAIT
-  // cycles after E. Its result enters the result queue one cycle after it
-  // is posted here, so it is there within RESULT_LIMIT cycles of E.
-  localparam int unsigned RESULT_LIMIT = 256;
-  localparam int unsigned RESULT_PATH = 1;
-  localparam int unsigned NOTE_WAIT = RESULT_LIMIT - RESULT_PATH;
-  localparam int unsigned NOTE_WAIT_W = $clog2(NOTE_WAIT + 1);
-
   if (NUM_TENANTS > NUM_FLOWS || NUM_TENANTS < 2) begin : g_size_check
     $error("nmt_ctl: unsupported table sizes");
   end
@@ -84,7 +76,6 @@ module nmt_ctl
   typedef struct packed {
     logic       added;
     logic       removal_pending;
-    logic       note_owed;
     tenant_id_t tenant;
     weight_t    weight;
   } flow_shadow_t;
@@ -240,8 +231,6 @@ module nmt_ctl
   logic                 complete;
   logic                 flush_wait_q;
   logic                 remove_wait_q;
-  logic                 note_owed_q;
-  logic                 note_resume;
   logic     [     31:0] effect_time_q;
   cmd_op_e              opcode;
   logic     [     31:0] args          [CMD_ARGS];
@@ -357,8 +346,8 @@ module nmt_ctl
   end
 
   assign stale   = (age == AGE_W'(AGE_HELD)) && sigma_moved[N_VIS-1] && !flush_wait_q &&
-      !remove_wait_q && !note_owed_q;
-  assign restart = stale || note_resume;
+      !remove_wait_q;
+  assign restart = stale;
 
   // --------------------------------------------------------------------------
   // Shadow tables
@@ -507,7 +496,6 @@ module nmt_ctl
     if (note_hit_q) begin
       flow_state.added           = !note_free_q;
       flow_state.removal_pending = !note_free_q;
-      flow_state.note_owed       = 1'b0;
     end
   end
 
@@ -747,23 +735,6 @@ module nmt_ctl
   end
 
   // --------------------------------------------------------------------------
-  // Flows owed a note
-  // --------------------------------------------------------------------------
-  // A command that names a flow still owed the note of a remove holds its
-  // effect until the note has been taken, and then runs its checks again,
-  // so that they read the flow as the remove left it. A note taken in the
-  // cycle of the read is already in flow_state through note_hit_q.
-  always_ff @(posedge clk) begin
-    if (!rst_n || take || restart) begin
-      note_owed_q <= 1'b0;
-    end else if (age == AGE_W'(AGE_READ_TENANT)) begin
-      note_owed_q <= traits.flow && !flow_bad && flow_read_data.note_owed && !note_hit_q;
-    end
-  end
-
-  assign note_resume = (age == AGE_W'(AGE_HELD)) && note_owed_q && note_hit_q;
-
-  // --------------------------------------------------------------------------
   // Effect
   // --------------------------------------------------------------------------
   logic        applies;
@@ -775,19 +746,14 @@ module nmt_ctl
 
   assign status_final = fast ? (traits.defined ? CMD_OK : CMD_ERR_OPCODE) : status_q;
   assign applies = (status_final == CMD_OK) && traits.built && (opcode != CMD_NOP) && !own_move;
-  assign attempt = effect_cycle && !stale && !note_owed_q;
+  assign attempt = effect_cycle && !stale;
   assign applied = ctl.apply_valid && !ctl.apply_hold;
 
   // A flush takes effect at E and posts its result, with the time of E, once
   // the scheduler has walked the tenant's flows. A remove does the same once
   // the scheduler has reported the flow free or pending, because only the
   // scheduler knows whether it was in service or waiting at E, and the next
-  // command should read that outcome. A remove whose note has not come
-  // NOTE_WAIT cycles after E posts its result without it, and its flow stays
-  // owed the note.
-  logic                   remove_late;
-  logic [NOTE_WAIT_W-1:0] remove_wait_age;
-
+  // command must read that outcome.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       flush_wait_q  <= 1'b0;
@@ -800,20 +766,9 @@ module nmt_ctl
       end
       if (applied && (opcode == CMD_REMOVE_FLOW)) begin
         remove_wait_q <= 1'b1;
-      end else if (remove_noted || remove_late) begin
+      end else if (remove_noted) begin
         remove_wait_q <= 1'b0;
       end
-    end
-  end
-
-  // Cycles since E of the remove in hand
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      remove_wait_age <= '0;
-    end else if (applied) begin
-      remove_wait_age <= NOTE_WAIT_W'(1);
-    end else if (remove_wait_q && (remove_wait_age != NOTE_WAIT_W'(NOTE_WAIT))) begin
-      remove_wait_age <= remove_wait_age + NOTE_WAIT_W'(1);
     end
   end
 
@@ -825,13 +780,12 @@ module nmt_ctl
 
   assign flush_done   = flush_wait_q && !ctl.flush_busy;
   assign remove_noted = remove_wait_q && note_take && (ctl.note_flow == ids.flow);
-  assign remove_late  = remove_wait_q && (remove_wait_age == NOTE_WAIT_W'(NOTE_WAIT));
 
   always_comb begin
     if (applies && (opcode == CMD_FLUSH_TENANT)) begin
       complete = flush_done;
     end else if (applies && (opcode == CMD_REMOVE_FLOW)) begin
-      complete = remove_noted || remove_late;
+      complete = remove_noted;
     end else begin
       complete = attempt && !(applies && ctl.apply_hold);
     end
@@ -842,8 +796,7 @@ module nmt_ctl
   // Warning one cycle ahead of every cycle in which apply_valid can rise,
   // so that no decision is issued in an effect cycle before its command is
   // queued. It is raised before the checks are known.
-  assign ctl.apply_soon = !fast && !flush_wait_q && !remove_wait_q && !note_owed_q &&
-      (age >= AGE_W'(AGE_STATUS));
+  assign ctl.apply_soon = !fast && !flush_wait_q && !remove_wait_q && (age >= AGE_W'(AGE_STATUS));
 
   assign ctl.apply_op = opcode;
   assign ctl.apply_flow = ids.flow;
@@ -861,8 +814,8 @@ module nmt_ctl
 
   // Shadow updates
   // Every command but a flush updates the shadows at E. A removed flow is
-  // written as pending and owed its note, and the scheduler's note rewrites
-  // it.
+  // written as pending and rewritten by the scheduler's note before the
+  // remove completes.
   assign updated = (opcode == CMD_FLUSH_TENANT) ? flush_done : applied;
   assign effect_flow = updated &&
       ((opcode == CMD_ADD_FLOW) || (opcode == CMD_REMOVE_FLOW) ||
@@ -881,12 +834,9 @@ module nmt_ctl
         flow_new.tenant = ids.tenant;
         flow_new.weight = recip_weight;
       end
-      CMD_REMOVE_FLOW: begin
-        flow_new.removal_pending = 1'b1;
-        flow_new.note_owed       = 1'b1;
-      end
-      CMD_MOVE_FLOW: flow_new.tenant = ids.tenant;
-      default:       flow_new.weight = recip_weight;
+      CMD_REMOVE_FLOW: flow_new.removal_pending = 1'b1;
+      CMD_MOVE_FLOW:   flow_new.tenant = ids.tenant;
+      default:         flow_new.weight = recip_weight;
     endcase
 
     tenant_new = tenant_state;
