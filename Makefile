@@ -87,7 +87,7 @@ KNOWN_FAIL := test-top-visibility test-top-reset-traffic-paced test-top-reset-sh
               test-top-release-wrap test-top-pace-random rate-top-paced \
               test-top-defer-paced \
               test-top-refill-exact test-top-meet-cycle test-model-fair-lead \
-              test-top-effect-decision test-top-random-mixed-birch \
+              test-top-effect-decision test-top-random-mixed-birch test-top-stress-cmd-lag \
               test-top-alarm-passed-over test-top-alarm-alone \
               test-top-one-per-slot test-top-pending-twice test-top-move-back \
               test-top-tenant-cmd-slots test-top-model-slow-engine \
@@ -127,6 +127,7 @@ KNOWN_REASON_test-top-random-mixed-birch  := $(FLUID_REASON)
 KNOWN_REASON_test-top-alarm-passed-over   := $(ALARM_LATE_REASON)
 KNOWN_REASON_test-top-alarm-alone         := $(ALARM_LATE_REASON)
 KNOWN_REASON_test-top-model-slow-engine   := Assertion failed in \S+\.u_root_chk\.a_length_in_time:
+KNOWN_REASON_test-top-stress-cmd-lag      := Assertion failed in \S+\.u_ctl_chk\.a_remove_result_in_time:
 KNOWN_REASON_test-model-fair-lead         := $(FLUID_REASON)
 KNOWN_REASON_test-release-engine-group    := [0-9]+ burst entries not accepted before their due time|expected release of 0:[0-9]+, none seen
 KNOWN_REASON_test-release-engine-tenant   := expected release of 1:[0-9]+, none seen|[0-9]+ releases presented late|[0-9]+ entries never released

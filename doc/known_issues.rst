@@ -260,6 +260,16 @@ fails for the reason given here and on nothing else.
        pending until the sequencer applies its release. An unflagged event in
        that time is coalesced and a post-grant event gives
        ERR_EVT_UNEXPECTED, where the specification gives ERR_EVT_FLOW.
+   * - test-top-stress-cmd-lag
+     - Fails, because a remove posts its result more than 256 cycles after
+       its effect cycle, against specification section 5.1. The remove
+       waits for the sequencer's report of the flow (row above), and on
+       this seed of the command stress test (moraine) the sequencer applies
+       a remove more than 256 cycles after its effect cycle, so the checker
+       stops the run. Every grant up to the stop matches the model. A
+       remove that posts its result after a fixed wait instead was tried
+       and not kept, because on another seed of the same test (primrose7)
+       it granted out of the model's order.
    * - Starvation alarm limits
      - The age count follows the decision timeline, and the tenant taken by
        a decision leaves its class's count at the decision. The sequencer

@@ -824,7 +824,8 @@ test-top-stress        Two seeds. 40 tenants in two classes, 34 of them in the
                        back-pressure, pause toggled on the busy class,
                        configure, add and refused commands
 test-top-stress-cmd    One seed. The same with remove, move, reweight, re-rate
-                       and flush under traffic
+                       and flush under traffic. Seed moraine runs alone as
+                       test-top-stress-cmd-lag, listed as a known failure
 ====================== ========================================================
 
 5. Design-review cases

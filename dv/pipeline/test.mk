@@ -3,9 +3,9 @@
 # ============================================================================
 PIPELINE_TOP_TB := $(BUILD)/top/reduced/Vnmt_top_tb
 
-PIPELINE_TESTS := test-top-stress test-top-stress-cmd test-top-inflight-cmd \
-                  test-top-defer-paced test-top-refill-exact test-top-meet-cycle \
-                  test-top-refill-restart
+PIPELINE_TESTS := test-top-stress test-top-stress-cmd test-top-stress-cmd-lag \
+                  test-top-inflight-cmd test-top-defer-paced test-top-refill-exact \
+                  test-top-meet-cycle test-top-refill-restart
 .PHONY: $(PIPELINE_TESTS)
 TESTS += $(PIPELINE_TESTS)
 
@@ -20,6 +20,11 @@ test-top-stress: $(PIPELINE_TOP_TB)
 # The same with remove, move, reweight, re-rate and flush in the mix
 test-top-stress-cmd: $(PIPELINE_TOP_TB)
 	$(call top_run,reduced,stress_cmd,crucible,403)
+
+# A seed on which the sequencer applies a remove more than 256 cycles after
+# its effect cycle
+test-top-stress-cmd-lag: $(PIPELINE_TOP_TB)
+	$(call top_run,reduced,stress_cmd,moraine,1003)
 
 # ----------------------------------------------------------------------------
 # Directed
