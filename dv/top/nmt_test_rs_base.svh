@@ -112,6 +112,19 @@ class nmt_rs_base extends nmt_scenario_base;
     return found;
   endfunction
 
+  // Paced flow of weight one, added with the arguments last written
+  task automatic add_paced_flow(int unsigned flow, int unsigned tenant, int unsigned inv_rate);
+    reg_data_t args[CMD_ARG_WORDS];
+    args = arg_shadow;
+    for (int i = 0; i < CMD_ARG_WORDS; i++) if (!arg_known[i]) args[i] = '0;
+    args[0] = (reg_data_t'(tenant) << 16) | reg_data_t'(flow);
+    args[1] = INV_WEIGHT_ONE;
+    args[4] = inv_rate;
+    issue(CMD_ADD_FLOW, args, CMD_OK, $sformatf("add paced flow %0d", flow));
+    flow_tenant[flow]     = tenant;
+    flow_inv_weight[flow] = INV_WEIGHT_ONE;
+  endtask
+
   // --------------------------------------------------------------------------
   // Bookkeeping after a reset
   // --------------------------------------------------------------------------

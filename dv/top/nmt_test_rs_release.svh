@@ -24,18 +24,6 @@ class nmt_test_rs_release extends nmt_rs_base;
     super.new(env, "reset_short_release");
   endfunction
 
-  task automatic add_paced_flow(int unsigned flow, int unsigned tenant);
-    reg_data_t args[CMD_ARG_WORDS];
-    args = arg_shadow;
-    for (int i = 0; i < CMD_ARG_WORDS; i++) if (!arg_known[i]) args[i] = '0;
-    args[0] = (reg_data_t'(tenant) << 16) | reg_data_t'(flow);
-    args[1] = INV_WEIGHT_ONE;
-    args[4] = PACED_INV_RATE;
-    issue(CMD_ADD_FLOW, args, CMD_OK, $sformatf("add paced flow %0d", flow));
-    flow_tenant[flow]     = tenant;
-    flow_inv_weight[flow] = INV_WEIGHT_ONE;
-  endtask
-
   // A new backlog of a paced flow sets its release time to the time base,
   // whose fraction puts it just ahead of the whole ns, so the flow passes
   // through the release list on its first frame. The rival's frame comes
@@ -62,7 +50,7 @@ class nmt_test_rs_release extends nmt_rs_base;
     // Configuration
     set_class_sigma(0, scenario_sigma(2 * scenario_weight(INV_WEIGHT_ONE)));
     cfg_tenant(PACED_TENANT, 0, INV_WEIGHT_ONE, scenario_sigma(scenario_weight(INV_WEIGHT_ONE)));
-    add_paced_flow(PACED_FLOW, PACED_TENANT);
+    add_paced_flow(PACED_FLOW, PACED_TENANT, PACED_INV_RATE);
     setup_tenant(RIVAL_TENANT, 0, INV_WEIGHT_ONE, '{RIVAL_FLOW}, '{INV_WEIGHT_ONE});
     collect(0);
     enable(1'b1);

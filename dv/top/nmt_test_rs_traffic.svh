@@ -80,21 +80,9 @@ class nmt_test_rs_traffic extends nmt_rs_base;
     if (with_paced) begin
       cfg_tenant(8 * round + 7, 0, PACED_TENANT_INV, scenario_sigma(scenario_weight(
                  INV_WEIGHT_ONE)));
-      add_paced_flow(paced_flow, 8 * round + 7);
+      add_paced_flow(paced_flow, 8 * round + 7, PACED_INV_RATE);
     end
     collect(0);
-  endtask
-
-  task automatic add_paced_flow(int unsigned flow, int unsigned tenant);
-    reg_data_t args[CMD_ARG_WORDS];
-    args = arg_shadow;
-    for (int i = 0; i < CMD_ARG_WORDS; i++) if (!arg_known[i]) args[i] = '0;
-    args[0] = (reg_data_t'(tenant) << 16) | reg_data_t'(flow);
-    args[1] = INV_WEIGHT_ONE;
-    args[4] = PACED_INV_RATE;
-    issue(CMD_ADD_FLOW, args, CMD_OK, $sformatf("add paced flow %0d", flow));
-    flow_tenant[flow]     = tenant;
-    flow_inv_weight[flow] = INV_WEIGHT_ONE;
   endtask
 
   // Frames for every non-idle flow, answered at first after short delays

@@ -444,19 +444,8 @@ module nmt_sched_chk
   // An entry behind the head owes its outcome while the head owes none, as
   // when a refill restarted behind an entry held by the event lane comes due
   // and that entry is then filled void.
-  function automatic logic owed_behind_head();
-    logic found;
-    found = 1'b0;
-    for (int unsigned index = 0; index < REFILL_DEPTH; index++) begin
-      if ((refill_ptr_t'(index) != refill_head) && entry_owes(refill_ptr_t'(index))) begin
-        found = 1'b1;
-      end
-    end
-    return found && !entry_owes(refill_head);
-  endfunction
-
   c_outcome_owed_behind_head :
-  cover property (@(posedge clk) disable iff (!rst_n) owed_behind_head());
+  cover property (@(posedge clk) disable iff (!rst_n) outcome_owed() && !entry_owes(refill_head));
 
 
   // --------------------------------------------------------------------------
