@@ -1316,10 +1316,11 @@ Each class has an age counter and an age limit (CLASS_AGE, zero disables the
 alarm). The counter counts the cycles in which the class may take part
 (section 6.2) and no decision of the class is issued. It returns to zero at
 each decision of the class and in each cycle in which the class may not take
-part. When it reaches the limit, CLASS_STATUS.ALARM of the class and
-ERR_STARVATION are set. A limit that is at or below the count when it becomes
-visible (section 7.1) raises no alarm until the count has returned to zero and
-reaches the limit again. Section 4.6 gives how the alarm bit reads and clears.
+part. The alarm rises once in each run of the count, in the first cycle in which
+the count is at or above the limit, and sets CLASS_STATUS.ALARM of the class
+and ERR_STARVATION. A limit written at or below the running count therefore
+raises the alarm in the cycle in which it becomes visible (section 7.1).
+Section 4.6 gives how the alarm bit reads and clears.
 The alarm is the starvation check of Fast, Scalable, and Programmable Packet
 Scheduler in Hardware, section 4.4, applied per class.
 

@@ -277,8 +277,8 @@ Bits   Field        Type   Meaning
                            (section 9.2)
 ====== ============ ====== ==================================================
 
-ALARM is set in the cycle after the class's age counter reaches its limit and
-stays set until software writes one to it with the strobe of byte 0 high. An
+ALARM is set in the cycle after the alarm of the class rises (section 9.2)
+and stays set until software writes one to it with the strobe of byte 0 high. An
 alarm in the cycle of the clear leaves it set.
 
 4.7 Counters
