@@ -96,6 +96,7 @@ KNOWN_FAIL := test-top-visibility test-top-reset-traffic-paced test-top-reset-sh
               test-olist-extract-option-slot test-olist-narrow-extract-option-slot \
               test-olist-freed-slot test-olist-narrow-freed-slot \
               test-olist-two-winners-slot test-olist-narrow-two-winners-slot
+KNOWN_FAIL += test-top-paced-removed-listed test-top-paced-removed-head test-top-paced-flushed
 
 # Tests listed for the release bound run with +bound_measure, under which the
 # model prints the misses on a BOUND line instead of failing them. Each must
@@ -115,6 +116,7 @@ OLIST_SLOT_REASON  := request on parent [0-9]+ waited
 OLIST_REACH_REASON := : not reached, responses [0-9]+ cycles apart|: no case one slot apart
 FLUID_REASON       := fluid share: [0-9]+ grants past the bound|^fluid: ([0-9]+ grants,|flow [0-9]+:) [0-9]+ violations,
 ALARM_LATE_REASON  := class [0-9]+: alarm (not set|due in cycle)|class [0-9]+: irq from ERR_STARVATION:|(ERR_STATUS|CLASS_STATUS.ALARM) after the alarm:|error status at the end: expected 0x0, observed 0x40$$
+PACED_FREED_REASON := : event error bits: expected 0x1, observed 0x[04]$$|: CNT_DROPPED( at the end)?: expected 0x[0-9a-f]+, observed 0x[0-9a-f]+$$
 
 KNOWN_REASON_test-top-visibility          := event against a decision: no event visible at offset (-1|0)$$
 KNOWN_REASON_test-top-refill-exact        := a decision one or two cycles after the last took a tenant listed in its cycle only [0-9]+ times
@@ -126,6 +128,9 @@ KNOWN_REASON_test-top-effect-decision     := KIND_[A-Z]+: no round with a decisi
 KNOWN_REASON_test-top-random-mixed-birch  := $(FLUID_REASON)
 KNOWN_REASON_test-top-alarm-passed-over   := $(ALARM_LATE_REASON)
 KNOWN_REASON_test-top-alarm-alone         := $(ALARM_LATE_REASON)
+KNOWN_REASON_test-top-paced-removed-listed := $(PACED_FREED_REASON)
+KNOWN_REASON_test-top-paced-removed-head  := $(PACED_FREED_REASON)
+KNOWN_REASON_test-top-paced-flushed       := $(PACED_FREED_REASON)
 KNOWN_REASON_test-top-model-slow-engine   := Assertion failed in \S+\.u_root_chk\.a_length_in_time:
 KNOWN_REASON_test-top-stress-cmd-lag      := Assertion failed in \S+\.u_ctl_chk\.a_remove_result_in_time:
 KNOWN_REASON_test-model-fair-lead         := $(FLUID_REASON)

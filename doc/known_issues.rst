@@ -260,6 +260,17 @@ fails for the reason given here and on nothing else.
        pending until the sequencer applies its release. An unflagged event in
        that time is coalesced and a post-grant event gives
        ERR_EVT_UNEXPECTED, where the specification gives ERR_EVT_FLOW.
+   * - test-top-paced-removed-listed, test-top-paced-removed-head,
+       test-top-paced-flushed
+     - Fail, because the event checks learn that a paced flow is free only
+       when the sequencer applies the remove or the flush (row above). A
+       flow paced at 40 bytes/ns that is listed, or the committed head, when
+       a remove or a flush frees it at E reads as removal-pending after E,
+       so an unflagged event for it visible one or two cycles after E is
+       coalesced with no error and no count, and a post-grant event with a
+       length is dropped with ERR_EVT_UNEXPECTED, where specification
+       section 3.2 gives ERR_EVT_FLOW and a count in CNT_DROPPED. Every
+       grant and command result matches the model.
    * - test-top-stress-cmd-lag
      - Fails, because a remove posts its result more than 256 cycles after
        its effect cycle, against specification section 5.1. The remove

@@ -785,6 +785,19 @@ test-top-release-idle-gap       At TIME_INC 0x10000000, two releases of one
                                 2,100 cycles between them, so that their keys
                                 lie 2^23 to 2^24 ns apart (fails unless they
                                 do). No assertion may stop the run
+test-top-paced-removed-listed   A flow paced at 40 bytes/ns, listed by its
+                                release behind an unpaced committed head in
+                                paused class 0, is removed. An unflagged event
+                                for it, visible 0 to 4 cycles after E, is
+                                dropped with ERR_EVT_FLOW and counted. A second
+                                phase on a fresh tenant does the same with a
+                                post-grant event with a length
+test-top-paced-removed-head     The same for a paced committed head made head by
+                                its release, with an unpaced flow listed behind
+                                it
+test-top-paced-flushed          The same for a flush of a tenant with a paced
+                                committed head and a paced listed flow, with
+                                one event for each of the two
 =============================== ================================================
 
 In the two alarm tests the expected cycle is derived from the listings of
@@ -794,6 +807,16 @@ count that reaches the limit starts at the refill outcome. CLASS_STATUS is
 read back to back, about every 4 cycles, so ALARM is checked to within that
 interval, and irq checks ERR_STARVATION to the cycle. The limit is written
 only after the class's last decision before the outcome.
+
+In the three tests of paced flows freed while backlogged, each phase first
+aims a NOP with an unflagged event for the unpaced flow, which must be
+coalesced, to place the command's events against E. A phase counts only when
+every paced flow was released before E, by the release times of
+specification section 6.8 at the reset increment, and every event is visible
+0 to 4 cycles after E. Each phase is tried up to three times on a fresh
+tenant, and the test fails unless both phases are reached. The events are
+checked against the state at their own visibility cycles, so a try that
+misses still checks its events.
 
 4.2 Random tests
 ----------------

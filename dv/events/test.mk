@@ -42,3 +42,20 @@ test-top-alarm-alone: $(EVENT_TOP_TB)
 
 test-top-release-idle-gap: $(EVENT_TOP_TB)
 	$(call top_run,reduced,release_idle_gap,variscite,821)
+
+# ----------------------------------------------------------------------------
+# Event checks for paced flows freed while listed or committed head
+# ----------------------------------------------------------------------------
+EVENT_LAG_TESTS := test-top-paced-removed-listed test-top-paced-removed-head \
+                   test-top-paced-flushed
+.PHONY: $(EVENT_LAG_TESTS)
+TESTS += $(EVENT_LAG_TESTS)
+
+test-top-paced-removed-listed: $(EVENT_TOP_TB)
+	$(call top_run,reduced,paced_removed_listed,wulfenite,831)
+
+test-top-paced-removed-head: $(EVENT_TOP_TB)
+	$(call top_run,reduced,paced_removed_head,xenotime,832)
+
+test-top-paced-flushed: $(EVENT_TOP_TB)
+	$(call top_run,reduced,paced_flushed,zircon,833)

@@ -6,6 +6,7 @@
 `include "nmt_test_evt_waiting.svh"
 `include "nmt_test_evt_alarm.svh"
 `include "nmt_test_evt_release_gap.svh"
+`include "nmt_test_evt_paced_freed.svh"
 
 function automatic nmt_test_base nmt_test_create_events(string name, nmt_tb_env env);
   nmt_test_readd_backlog          readd_backlog;
@@ -15,6 +16,7 @@ function automatic nmt_test_base nmt_test_create_events(string name, nmt_tb_env 
   nmt_test_alarm_passed_over      alarm_passed_over;
   nmt_test_alarm_alone            alarm_alone;
   nmt_test_release_idle_gap       release_idle_gap;
+  nmt_test_paced_freed            paced_freed;
   case (name)
     "readd_listed": begin
       readd_backlog = new(env, name, nmt_test_readd_backlog::FREED_LISTED);
@@ -51,6 +53,18 @@ function automatic nmt_test_base nmt_test_create_events(string name, nmt_tb_env 
     "release_idle_gap": begin
       release_idle_gap = new(env);
       return release_idle_gap;
+    end
+    "paced_removed_listed": begin
+      paced_freed = new(env, name, nmt_test_paced_freed::FREED_LISTED);
+      return paced_freed;
+    end
+    "paced_removed_head": begin
+      paced_freed = new(env, name, nmt_test_paced_freed::FREED_HEAD);
+      return paced_freed;
+    end
+    "paced_flushed": begin
+      paced_freed = new(env, name, nmt_test_paced_freed::FREED_FLUSH);
+      return paced_freed;
     end
     default: return null;
   endcase
