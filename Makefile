@@ -96,7 +96,8 @@ KNOWN_FAIL := test-top-visibility test-top-reset-traffic-paced test-top-reset-sh
               test-olist-extract-option-slot test-olist-narrow-extract-option-slot \
               test-olist-freed-slot test-olist-narrow-freed-slot \
               test-olist-two-winners-slot test-olist-narrow-two-winners-slot
-KNOWN_FAIL += test-top-paced-removed-listed test-top-paced-removed-head test-top-paced-flushed
+KNOWN_FAIL += test-top-paced-removed-listed test-top-paced-removed-head test-top-paced-flushed \
+              test-top-alarm-new-backlog
 
 # Tests listed for the release bound run with +bound_measure, under which the
 # model prints the misses on a BOUND line instead of failing them. Each must
@@ -128,6 +129,7 @@ KNOWN_REASON_test-top-effect-decision     := KIND_[A-Z]+: no round with a decisi
 KNOWN_REASON_test-top-random-mixed-birch  := $(FLUID_REASON)
 KNOWN_REASON_test-top-alarm-passed-over   := $(ALARM_LATE_REASON)
 KNOWN_REASON_test-top-alarm-alone         := $(ALARM_LATE_REASON)
+KNOWN_REASON_test-top-alarm-new-backlog   := $(ALARM_LATE_REASON)
 KNOWN_REASON_test-top-paced-removed-listed := $(PACED_FREED_REASON)
 KNOWN_REASON_test-top-paced-removed-head  := $(PACED_FREED_REASON)
 KNOWN_REASON_test-top-paced-flushed       := $(PACED_FREED_REASON)

@@ -302,6 +302,13 @@ fails for the reason given here and on nothing else.
        listing rules, and CLASS_STATUS is read about every four cycles, so
        the check holds ALARM to that bracket and ERR_STARVATION to the cycle
        through irq.
+   * - test-top-alarm-new-backlog
+     - Fails, because the alarm learns a class's listing only when the
+       sequencer applies it (row "Starvation alarm limits"). Class 1 is
+       listed by the first backlog of its only flow, which becomes visible
+       behind 32 new backlogs of class 3 while eight tenants of class 0
+       are served, and the alarm that is due 60 cycles after the listing
+       rises about 650 cycles late.
    * - Reference model, buckets of tenants that are not shaped
      - The model neither fills nor charges the bucket of a tenant whose rate
        is zero, and keeps tenant and class tokens wider than the RTL, so they

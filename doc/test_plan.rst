@@ -798,6 +798,10 @@ test-top-paced-removed-head     The same for a paced committed head made head by
 test-top-paced-flushed          The same for a flush of a tenant with a paced
                                 committed head and a paced listed flow, with
                                 one event for each of the two
+test-top-alarm-new-backlog      Class 1 listed by the first backlog of its only
+                                flow while eight tenants of class 0 stay
+                                backlogged and 32 new backlogs in paused class 3
+                                come just before it. CLASS_AGE 60
 =============================== ================================================
 
 In the two alarm tests the expected cycle is derived from the listings of
@@ -816,7 +820,10 @@ specification section 6.8 at the reset increment, and every event is visible
 0 to 4 cycles after E. Each phase is tried up to three times on a fresh
 tenant, and the test fails unless both phases are reached. The events are
 checked against the state at their own visibility cycles, so a try that
-misses still checks its events.
+misses still checks its events. test-top-alarm-new-backlog derives the
+alarm cycle as the other alarm tests do, and fails unless the count that
+reaches the limit starts at the victim's first backlog and class 0 is decided
+while class 1 waits.
 
 4.2 Random tests
 ----------------

@@ -44,10 +44,11 @@ test-top-release-idle-gap: $(EVENT_TOP_TB)
 	$(call top_run,reduced,release_idle_gap,variscite,821)
 
 # ----------------------------------------------------------------------------
-# Event checks for paced flows freed while listed or committed head
+# Event checks for paced flows freed while listed or committed head, and the
+# alarm of a class listed by a new backlog
 # ----------------------------------------------------------------------------
 EVENT_LAG_TESTS := test-top-paced-removed-listed test-top-paced-removed-head \
-                   test-top-paced-flushed
+                   test-top-paced-flushed test-top-alarm-new-backlog
 .PHONY: $(EVENT_LAG_TESTS)
 TESTS += $(EVENT_LAG_TESTS)
 
@@ -59,3 +60,6 @@ test-top-paced-removed-head: $(EVENT_TOP_TB)
 
 test-top-paced-flushed: $(EVENT_TOP_TB)
 	$(call top_run,reduced,paced_flushed,zircon,833)
+
+test-top-alarm-new-backlog: $(EVENT_TOP_TB)
+	$(call top_run,reduced,alarm_new_backlog,aragonite,813)

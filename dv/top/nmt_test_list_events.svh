@@ -7,6 +7,7 @@
 `include "nmt_test_evt_alarm.svh"
 `include "nmt_test_evt_release_gap.svh"
 `include "nmt_test_evt_paced_freed.svh"
+`include "nmt_test_evt_alarm_backlog.svh"
 
 function automatic nmt_test_base nmt_test_create_events(string name, nmt_tb_env env);
   nmt_test_readd_backlog          readd_backlog;
@@ -17,6 +18,7 @@ function automatic nmt_test_base nmt_test_create_events(string name, nmt_tb_env 
   nmt_test_alarm_alone            alarm_alone;
   nmt_test_release_idle_gap       release_idle_gap;
   nmt_test_paced_freed            paced_freed;
+  nmt_test_alarm_backlog          alarm_backlog;
   case (name)
     "readd_listed": begin
       readd_backlog = new(env, name, nmt_test_readd_backlog::FREED_LISTED);
@@ -65,6 +67,10 @@ function automatic nmt_test_base nmt_test_create_events(string name, nmt_tb_env 
     "paced_flushed": begin
       paced_freed = new(env, name, nmt_test_paced_freed::FREED_FLUSH);
       return paced_freed;
+    end
+    "alarm_new_backlog": begin
+      alarm_backlog = new(env);
+      return alarm_backlog;
     end
     default: return null;
   endcase
