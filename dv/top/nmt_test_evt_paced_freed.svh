@@ -11,10 +11,10 @@
 // listed, or made the committed head, by its release. A remove of the listed
 // flow, a remove of the committed head or a flush of the tenant then frees
 // the paced flows at E (Normanton-TM Block Specification, sections 5.4 and
-// 5.6), and an event for each becomes visible one cycle or more after E. It
-// is dropped with ERR_EVT_FLOW and counted in CNT_DROPPED (section 3.2,
-// check 1). Each test runs twice on fresh tenants, with unflagged events
-// and then with post-grant events carrying a length.
+// 5.6), and an event for each becomes visible in the first cycles after E.
+// It is dropped with ERR_EVT_FLOW and counted in CNT_DROPPED (section 3.2,
+// check 1). Each test has two phases on fresh tenants, with unflagged
+// events and then with post-grant events carrying a length.
 class nmt_test_paced_freed extends nmt_cmd_test_base;
 
   typedef enum int {
