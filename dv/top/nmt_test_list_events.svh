@@ -6,6 +6,8 @@
 `include "nmt_test_evt_waiting.svh"
 `include "nmt_test_evt_alarm.svh"
 `include "nmt_test_evt_release_gap.svh"
+`include "nmt_test_evt_paced_freed.svh"
+`include "nmt_test_evt_alarm_backlog.svh"
 
 function automatic nmt_test_base nmt_test_create_events(string name, nmt_tb_env env);
   nmt_test_readd_backlog          readd_backlog;
@@ -15,6 +17,8 @@ function automatic nmt_test_base nmt_test_create_events(string name, nmt_tb_env 
   nmt_test_alarm_passed_over      alarm_passed_over;
   nmt_test_alarm_alone            alarm_alone;
   nmt_test_release_idle_gap       release_idle_gap;
+  nmt_test_paced_freed            paced_freed;
+  nmt_test_alarm_backlog          alarm_backlog;
   case (name)
     "readd_listed": begin
       readd_backlog = new(env, name, nmt_test_readd_backlog::FREED_LISTED);
@@ -51,6 +55,22 @@ function automatic nmt_test_base nmt_test_create_events(string name, nmt_tb_env 
     "release_idle_gap": begin
       release_idle_gap = new(env);
       return release_idle_gap;
+    end
+    "paced_removed_listed": begin
+      paced_freed = new(env, name, nmt_test_paced_freed::FREED_LISTED);
+      return paced_freed;
+    end
+    "paced_removed_head": begin
+      paced_freed = new(env, name, nmt_test_paced_freed::FREED_HEAD);
+      return paced_freed;
+    end
+    "paced_flushed": begin
+      paced_freed = new(env, name, nmt_test_paced_freed::FREED_FLUSH);
+      return paced_freed;
+    end
+    "alarm_new_backlog": begin
+      alarm_backlog = new(env);
+      return alarm_backlog;
     end
     default: return null;
   endcase
