@@ -726,6 +726,44 @@ test-top-move-rebase        A runner flow takes its tenant's virtual time far
                             the post-grant event or the release (block
                             specification, section 6.12) puts its start tag
                             within one frame of the new tenant's virtual time
+test-top-lag-remove         400 flows of tenant 9, paced at 40 bytes/ns in
+                            paused class 2, get one frame each as fast as
+                            evt_ready takes them. 255 cycles after the first
+                            is accepted, an idle flow of tenant 10 is removed
+                            with the command queue empty, and 15 more behind
+                            it. Each result must be posted within 256 cycles
+                            of its effect cycle, and the first remove must
+                            take effect N_VIS cycles after its doorbell (fails
+                            unless 200 of the new backlogs are visible by that
+                            effect cycle)
+test-top-lag-effect         The same with 160 paced flows, while flow weights,
+                            adds and tenant weights of tenant 10 are rung one
+                            at a time, each after the result of the one before
+                            has been read. Each must take effect N_VIS cycles
+                            after its doorbell (fails unless 20 of them fall
+                            from the first new backlog's visibility to 2,000
+                            cycles after the last)
+test-top-pending-end        Flow 5 granted alone and removed while its
+                            post-grant event is held 300 cycles. The event,
+                            with EMPTY, is let go, and a move or an add of the
+                            flow is rung from 4 cycles before to 30 cycles
+                            after. Up to the event's visibility cycle the move
+                            must answer CMD_ERR_NOT_READY and the add
+                            CMD_ERR_NOT_IDLE, and from the cycle after it
+                            CMD_ERR_IDLE and CMD_OK. A wrong refusal of the
+                            add ends the rounds (fails unless three moves and
+                            three adds, or the add that ends the rounds, take
+                            effect 1 to 16 cycles after the event's
+                            visibility)
+test-top-rate-in-service    Unpaced flow 200 of tenant 20 granted 1,724 bytes
+                            with its post-grant event held 600 cycles, then
+                            given a pacing rate of 2 ns a byte (16 ns a byte
+                            in test-top-rate-in-service-slow) while flow 201
+                            is backlogged.
+                            Flow 200 is due at its post-grant event, and its
+                            1,954-byte frame must be granted within 456
+                            cycles of it (fails unless the rate takes effect
+                            between the decision and the post-grant event)
 =========================== ====================================================
 
 The starvation tests (test-top-errors, test-top-starvation and

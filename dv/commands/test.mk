@@ -50,3 +50,26 @@ test-top-starvation: $(COMMAND_TOP_TB)
 
 test-top-alarm-class-change: $(COMMAND_TOP_TB)
 	$(call top_run,reduced,alarm_move,labradorite,372)
+
+# ----------------------------------------------------------------------------
+# Commands against a burst of paced backlogs, and around a post-grant event
+# ----------------------------------------------------------------------------
+COMMAND_TIMING_TESTS := test-top-lag-remove test-top-lag-effect test-top-pending-end \
+                        test-top-rate-in-service test-top-rate-in-service-slow
+.PHONY: $(COMMAND_TIMING_TESTS)
+TESTS += $(COMMAND_TIMING_TESTS)
+
+test-top-lag-remove: $(COMMAND_TOP_TB)
+	$(call top_run,reduced,lag_remove,malachite,391)
+
+test-top-lag-effect: $(COMMAND_TOP_TB)
+	$(call top_run,reduced,lag_effect,nephrite,392)
+
+test-top-pending-end: $(COMMAND_TOP_TB)
+	$(call top_run,reduced,pending_end,orpiment,393)
+
+test-top-rate-in-service: $(COMMAND_TOP_TB)
+	$(call top_run,reduced,rate_in_service,prehnite,394)
+
+test-top-rate-in-service-slow: $(COMMAND_TOP_TB)
+	$(call top_run,reduced,rate_in_service_slow,rhyolite,395)

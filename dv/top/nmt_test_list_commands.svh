@@ -11,6 +11,9 @@
 `include "nmt_test_errors.svh"
 `include "nmt_test_starvation.svh"
 `include "nmt_test_alarm_move.svh"
+`include "nmt_test_cmd_lag.svh"
+`include "nmt_test_pending_end.svh"
+`include "nmt_test_rate_service.svh"
 
 function automatic nmt_test_base nmt_test_create_commands(string name, nmt_tb_env env);
   nmt_test_cmd_checks    checks;
@@ -24,6 +27,10 @@ function automatic nmt_test_base nmt_test_create_commands(string name, nmt_tb_en
   nmt_test_errors        errors;
   nmt_test_starvation    starvation;
   nmt_test_alarm_move    alarm_move;
+  nmt_test_lag_remove    lag_remove;
+  nmt_test_lag_effect    lag_effect;
+  nmt_test_pending_end   pending_end;
+  nmt_test_rate_in_service rate_in_service;
   case (name)
     "commands": begin
       checks = new(env);
@@ -68,6 +75,26 @@ function automatic nmt_test_base nmt_test_create_commands(string name, nmt_tb_en
     "alarm_move": begin
       alarm_move = new(env);
       return alarm_move;
+    end
+    "lag_remove": begin
+      lag_remove = new(env);
+      return lag_remove;
+    end
+    "lag_effect": begin
+      lag_effect = new(env);
+      return lag_effect;
+    end
+    "pending_end": begin
+      pending_end = new(env);
+      return pending_end;
+    end
+    "rate_in_service": begin
+      rate_in_service = new(env, name, 32'h0080_0000);
+      return rate_in_service;
+    end
+    "rate_in_service_slow": begin
+      rate_in_service = new(env, name, 32'h0400_0000);
+      return rate_in_service;
     end
     default: return null;
   endcase
