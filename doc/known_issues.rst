@@ -270,6 +270,49 @@ fails for the reason given here and on nothing else.
        remove that posts its result after a fixed wait instead was tried
        and not kept, because on another seed of the same test (primrose7)
        it granted out of the model's order.
+   * - test-top-lag-remove
+     - Fails, because the remove of an idle flow, taken in with the command
+       queue empty while 400 new backlogs of paced flows of a paused class
+       are applied, posts no result within 256 cycles of its effect cycle
+       (specification section 5.1), so the checker stops the run. The
+       command unit learns a flow's state only when the lagging sequencer
+       applies it (row Event table and commands), and the sequencer reaches
+       the remove only after the backlogs ahead of it.
+   * - test-top-lag-effect
+     - Fails, because commands taken in one at a time, each with the command
+       queue empty and every earlier result read, take effect up to 1,239
+       cycles later than N_VIS cycles after their doorbells while 160 new
+       backlogs of paced flows of a paused class are applied, against
+       specification section 5.1. A command waits for the lagging sequencer
+       before it takes effect. The run then stops on the release time
+       checker (row Release history under a long lag).
+   * - Release history under a long lag
+     - A burst of 40 or more new backlogs of paced flows in a paused class,
+       with commands taken in one at a time, leaves the sequencer more than
+       2,048 cycles behind a job of the burst's first cycles, and the
+       release time checker stops the run (a_job_after_front, "past the
+       history and before the list time"). Seen in test-top-lag-effect and
+       in its runs with the plusarg lag_burst at 40, 80 and 120. Bursts of
+       1 and 20 flows run to the end.
+   * - test-top-pending-end
+     - Fails, because a move or an add of a flow whose pending removal has
+       ended at its post-grant event still finds the removal pending when it
+       takes effect 1 to 10 cycles after that event's visibility. The move
+       answers CMD_ERR_NOT_READY and the add CMD_ERR_NOT_IDLE, where
+       specification sections 5.3 and 5.4 give CMD_ERR_IDLE and CMD_OK,
+       because the command unit learns that the removal has ended only when
+       the sequencer applies the post-grant event.
+   * - test-top-rate-in-service, test-top-rate-in-service-slow
+     - Fail, because a pacing rate set on a flow in service is applied to
+       the frame already granted. At the post-grant event the release time
+       advances by the granted length at the new rate and the flow waits in
+       the release list, where specification sections 5.4 and 6.8 use the
+       new rate from the next grant. At 2 ns a byte the flow is granted
+       again 722 cycles after its post-grant event, and at 16 ns a byte (the
+       second test) 10,978 cycles after it, instead of within 456 cycles.
+       The model, which grants the flow first, then also finds events for
+       the other flow in states that do not admit them and backlog left at
+       the end.
    * - Starvation alarm limits
      - The age count follows the decision timeline, and the tenant taken by
        a decision leaves its class's count at the decision. The sequencer
