@@ -61,6 +61,7 @@ module nmt_sched_chk
     input tenant_id_t    tenant,
     input logic          lookup_rsp_valid,
     input logic          rekey_rsp_valid,
+    input logic          rekey_advanced,
 
     // Refills in flight
     input logic                                       refill_post,
@@ -411,6 +412,13 @@ module nmt_sched_chk
   assert property (@(posedge clk) disable iff (!rst_n) lookup_rsp_valid |-> rekey_rsp_valid)
   else $error("event lookup returned without its tags");
 
+  // Only a rate command on a flow in service sets the advance flag, and the
+  // post-grant event that ends the service clears it.
+  a_advance_in_service :
+  assert property (@(posedge clk) disable iff (!rst_n) lookup_rsp_valid && rekey_advanced |->
+      event_state == FS_IN_SERVICE)
+  else $error("advance flag set on a flow in state %s", event_state.name());
+
   // nmt_evt classifies each event in its visibility cycle from its own
   // table, so the flow table must agree when the job is applied.
   a_event_kind :
@@ -661,6 +669,7 @@ bind nmt_sched nmt_sched_chk u_sched_chk (
     .tenant              (refill_tenant),
     .lookup_rsp_valid    (ft_evt.lookup_rsp_valid),
     .rekey_rsp_valid     (ft_evt.rekey_rsp_valid),
+    .rekey_advanced      (ft_evt.rekey_rsp_tags.release_advanced),
     .refill_post         (refill_post),
     .refill_post_tenant  (refill_request.tenant),
     .refill_room         (refill_room),

@@ -25,7 +25,9 @@ package nmt_flowtab_pkg;
 
   typedef logic [RELEASE_W-1:0] release_time_t;
 
-  // Tenant whose virtual time a pending move rebases against
+  // rebase_tenant is the tenant whose virtual time a pending move rebases
+  // against. release_advanced is set while the flow is in service when a
+  // rate command has already advanced next_release for the granted frame.
   typedef struct packed {
     tag_t          start;
     tag_t          finish;
@@ -33,6 +35,7 @@ package nmt_flowtab_pkg;
     inv_rate_t     inv_rate;
     release_time_t next_release;
     tenant_id_t    rebase_tenant;
+    logic          release_advanced;
   } flow_tags_t;
 
   localparam int unsigned TAGS_W = $bits(flow_tags_t);

@@ -5,6 +5,7 @@ module nmt_sched_cmd
   import nmt_pkg::*;
   import nmt_flowtab_pkg::flow_status_t;
   import nmt_flowtab_pkg::flow_tags_t;
+  import nmt_flowtab_pkg::RELEASE_W;
   import nmt_flowtab_pkg::flow_link_t;
   import nmt_flowtab_pkg::link_op_e;
   import nmt_flowtab_pkg::LINK_ADD;
@@ -113,8 +114,13 @@ module nmt_sched_cmd
 );
 
   localparam int unsigned PRODUCT_W = LEN_W + INV_WEIGHT_W;
+  localparam int unsigned RELEASE_HIGH_W = RELEASE_W - PRODUCT_W;
 
   typedef logic [PRODUCT_W-1:0] product_t;
+
+  if (INV_RATE_W > INV_WEIGHT_W || RELEASE_W <= PRODUCT_W) begin : g_product_check
+    $error("nmt_sched_cmd: the flow product must hold L x rho^-1 and fit a release time");
+  end
 
   typedef enum logic [5:0] {
     CS_IDLE,
@@ -144,6 +150,7 @@ module nmt_sched_cmd
     CS_LINK,
     CS_LINK_ADD,
     CS_FLUSH,
+    CS_ADVANCE,
     CS_DONE
   } cmd_state_e;
 
@@ -175,6 +182,7 @@ module nmt_sched_cmd
   logic         move_now;
   logic         class_change;
   logic         retag_only;
+  logic         advance;
 
   assign flow_listed = (flow_status_q.state == FS_LISTED) || (flow_status_q.state == FS_PARKED);
   assign flow_head = flow_status_q.state == FS_HEAD;
@@ -195,6 +203,11 @@ module nmt_sched_cmd
   assign class_change = (cmd_op == CMD_CFG_TENANT) && (record_q.cls != cmd_class);
   assign retag_only = (cmd_op == CMD_SET_TENANT_WEIGHT) || class_change;
 
+  // A flow in service was granted at its old rate, so a new rate first makes
+  // the advance that its post-grant event owes, once per grant.
+  assign advance = (cmd_op == CMD_SET_FLOW_RATE) && (flow_status_q.state == FS_IN_SERVICE) &&
+      !flow_tags_q.release_advanced;
+
   assign rekey_flow = (cmd_op == CMD_SET_FLOW_WEIGHT) && flow_listed;
   assign rekey_tenant = tenant_listed &&
       ((cmd_op == CMD_SET_TENANT_WEIGHT) || (leaving && flow_head));
@@ -202,9 +215,11 @@ module nmt_sched_cmd
   // --------------------------------------------------------------------------
   // Tag products
   // --------------------------------------------------------------------------
-  // F = S + L x w^-1 of the flow with its new weight, and the tenant's start
-  // tag recovered from its finish tag and the head it was keyed with.
+  // F = S + L x w^-1 of the flow with its new weight, or L x rho^-1 at its
+  // old rate, and the tenant's start tag recovered from its finish tag and
+  // the head it was keyed with.
   product_t    flow_product_q;
+  product_t    flow_factor;
   product_t    tenant_old_product_q;
   product_t    tenant_new_product_q;
   len_t        tenant_new_len;
@@ -214,8 +229,11 @@ module nmt_sched_cmd
   assign tenant_new_len = head_found_q ? record_q.head_len : record.head_len;
   assign tenant_new_weight = (cmd_op == CMD_SET_TENANT_WEIGHT) ? cmd_inv_weight : record.inv_weight;
 
+  assign flow_factor = (cmd_op == CMD_SET_FLOW_RATE) ? product_t'(flow_tags_q.inv_rate) :
+      product_t'(cmd_inv_weight);
+
   always_ff @(posedge clk) begin
-    flow_product_q       <= product_t'(flow_len_q) * product_t'(cmd_inv_weight);
+    flow_product_q       <= product_t'(flow_len_q) * flow_factor;
     tenant_old_product_q <= product_t'(record.head_len) * product_t'(record.inv_weight);
     tenant_new_product_q <= product_t'(tenant_new_len) * product_t'(tenant_new_weight);
   end
@@ -332,6 +350,7 @@ module nmt_sched_cmd
             state_q <= CS_DONE;
           end else begin
             unique case (cmd_op)
+              CMD_SET_FLOW_RATE:   state_q <= advance ? CS_ADVANCE : CS_FLOW_WRITE;
               CMD_REMOVE_FLOW: begin
                 if (flow_listed) begin
                   state_q <= CS_FLOW_EXTRACT;
@@ -491,10 +510,31 @@ module nmt_sched_cmd
           end
         end
 
+        CS_ADVANCE: state_q <= CS_FLOW_WRITE;
+
         CS_DONE: state_q <= CS_IDLE;
 
         default: state_q <= CS_IDLE;
       endcase
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Pacing advance
+  // --------------------------------------------------------------------------
+  // R + L x rho^-1 over two cycles, the low half with the product first
+  logic [     PRODUCT_W-1:0] release_low_q;
+  logic                      release_carry_q;
+  logic [RELEASE_HIGH_W-1:0] release_high_q;
+
+  always_ff @(posedge clk) begin
+    if (state_q == CS_CHOOSE) begin
+      {release_carry_q, release_low_q} <= {1'b0, flow_tags_q.next_release[PRODUCT_W-1:0]} +
+          {1'b0, flow_product_q};
+    end
+    if (state_q == CS_ADVANCE) begin
+      release_high_q <= flow_tags_q.next_release[RELEASE_W-1:PRODUCT_W] +
+          RELEASE_HIGH_W'(release_carry_q);
     end
   end
 
@@ -595,7 +635,13 @@ module nmt_sched_cmd
           tags_new.finish = flow_finish_q;
         end
       end
-      CMD_SET_FLOW_RATE: tags_new.inv_rate = cmd_pace;
+      CMD_SET_FLOW_RATE: begin
+        tags_new.inv_rate = cmd_pace;
+        if (advance) begin
+          tags_new.next_release     = {release_high_q, release_low_q};
+          tags_new.release_advanced = 1'b1;
+        end
+      end
       CMD_MOVE_FLOW: begin
         if (flow_busy) begin
           if (!flow_status_q.move_pending) begin
@@ -608,7 +654,7 @@ module nmt_sched_cmd
           end
         end
       end
-      default:           ;
+      default: ;
     endcase
   end
 

@@ -124,6 +124,7 @@ module nmt_sched_events
   flow_status_t status_q;
   flow_tags_t   tags_q;
   len_t         served_len_q;
+  logic         advanced_q;
   logic         freeing_q;
   tenant_rec_t  record_q;
   logic         fresh_q;
@@ -250,14 +251,16 @@ module nmt_sched_events
   end
 
   // Release time on a new backlog or after a grant, and the bucket fill of a
-  // new tenant backlog
+  // new tenant backlog. A grant whose advance a rate command has already made
+  // asks with a length of zero, so that only the due check is made.
   always_comb begin
     sh_valid = ((state_q == EV_PACE) || (state_q == EV_ACT_FILL)) && !request_done_q;
     sh_request = '0;
     sh_request.op = (state_q == EV_PACE) ? SH_PACE : SH_FILL;
     sh_request.now = job_now_q;
     sh_request.release_time = tags_q.next_release;
-    sh_request.len = ((state_q == EV_PACE) && (backlog != BACKLOG_NEW)) ? served_len_q : '0;
+    sh_request.len = ((state_q == EV_PACE) && (backlog != BACKLOG_NEW) && !advanced_q) ?
+        served_len_q : '0;
     sh_request.inv_rate = tags_q.inv_rate;
     sh_request.new_backlog = (state_q == EV_PACE) && (backlog == BACKLOG_NEW);
   end
@@ -271,7 +274,7 @@ module nmt_sched_events
       ((state_q == EV_WAIT) || (state_q == EV_WRITE) || (state_q == EV_EMPTY));
   assign ft_write_len_en = state_q != EV_EMPTY;
   assign ft_rekey_wr_valid = phase_0 && ((state_q == EV_WAIT) || (state_q == EV_WRITE) ||
-      ((state_q == EV_EMPTY) && ((tags_q.inv_rate != '0) || moving_q)));
+      ((state_q == EV_EMPTY) && ((tags_q.inv_rate != '0) || moving_q || advanced_q)));
   assign flow = event_q.flow;
   assign len = event_q.len;
   assign tags = tags_q;
@@ -654,6 +657,11 @@ module nmt_sched_events
           end else begin
             served_len_q <= lookup_rsp_len;
           end
+
+          // Advance flag, cleared in every write-back of the job
+          advanced_q              <= rekey_rsp_tags.release_advanced;
+          tags_q.release_advanced <= 1'b0;
+
           if (lookup_rsp_status.remove_pending) begin
             status_q     <= '0;
             event_kind_q <= EVENT_EMPTY;
