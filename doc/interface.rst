@@ -960,10 +960,10 @@ time base in cycle n.
 
 - When an idle flow gets a new backlog, R becomes the later of its stored value
   and the time base, so an idle flow banks no credit.
-- At each grant of the flow, R advances by L x rho^-1, and the fraction is
-  carried.
-- A flow that is not paced (rho^-1 = 0) has R equal to its value at the last
-  new backlog and is always due.
+- At each grant of the flow, R advances by L x rho^-1 at the rate in force at
+  that grant (section 5.4), and the fraction is carried.
+- A flow that is not paced (rho^-1 = 0) is always due, and its grants leave R
+  unchanged.
 
 6.9 Tenant token buckets
 ------------------------

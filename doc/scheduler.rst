@@ -482,6 +482,24 @@ The moves of a flow in service or waiting are rebased at its post-grant event
 or its release, in branch B of the event path and in the release path, from
 the record of the move.
 
+7.4 Pacing rate of a flow in service
+------------------------------------
+
+The pacing advance of a grant is requested by the flow's post-grant event
+(section 4.3), which can come after a new rate has been set. When a rate
+command finds its flow in service, the command unit makes the advance itself:
+it forms R + L x rho^-1 from the old rate and the granted length held in the
+flow table, writes it with the new rate and sets the flow's
+``release_advanced`` tag flag. A post-grant event that reads the flag
+requests its pacing check with a length of zero, so R keeps the advance
+already made, and clears the flag. A further rate command before that event
+finds the flag set and writes the rate alone. An idle, listed, committed or
+waiting flow owes no advance, so its new rate is written alone and first used
+at its next grant.
+
+The product L x rho^-1 is formed by the multiplier of the flow's weight
+product, and the add is split over two cycles at the product width.
+
 8. Ports and ordering
 =====================
 
