@@ -363,11 +363,6 @@ fails for the reason given here and on nothing else.
        each kept cycle, and make synth-unit-release has not been run since.
        The list-time step and the multiply of the time history of nmt_sched
        are not timed, because make synth-unit-release does not hold them.
-   * - Release routes not covered
-     - The pacing advance of a grant is applied at the flow's post-grant
-       event, which is exact unless the pacing rate changes while the flow is
-       in service, and a rate set while the flow is in service is used for
-       the advance of the frame already granted, one grant early.
    * - List engine rate
      - Missed. make rate-olist measures 0.166 operations per cycle for
        the mixed-weight stream and 0.167 for the clamp-heavy stream on
