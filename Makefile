@@ -98,8 +98,7 @@ KNOWN_FAIL := test-top-visibility test-top-reset-traffic-paced test-top-reset-sh
               test-olist-two-winners-slot test-olist-narrow-two-winners-slot
 KNOWN_FAIL += test-top-paced-removed-listed test-top-paced-removed-head test-top-paced-flushed \
               test-top-alarm-new-backlog
-KNOWN_FAIL += test-top-lag-remove test-top-lag-effect test-top-pending-end \
-              test-top-rate-in-service test-top-rate-in-service-slow
+KNOWN_FAIL += test-top-lag-remove test-top-lag-effect test-top-pending-end
 
 # Tests listed for the release bound run with +bound_measure, under which the
 # model prints the misses on a BOUND line instead of failing them. Each must
@@ -140,9 +139,6 @@ KNOWN_REASON_test-top-stress-cmd-lag      := Assertion failed in \S+\.u_ctl_chk\
 KNOWN_REASON_test-top-lag-remove          := Assertion failed in \S+\.u_ctl_chk\.a_remove_result_in_time:|remove of idle flow [0-9]+: no result yet in cycle
 KNOWN_REASON_test-top-lag-effect          := : accepted in cycle [0-9]+ with the command queue empty and every earlier result read, effect cycle [0-9]+, expected [0-9]+$$|Assertion failed in \S+\.u_release_time_chk\.a_job_after_front:
 KNOWN_REASON_test-top-pending-end         := (move|add) rung -?[0-9]+ cycles from the event: (status: expected 0x9, observed 0xa|status: expected 0x0, observed 0x8|add of flow 5 refused with its effect [0-9]+ cycles after the post-grant event, rounds stopped)$$|model: (grant [0-9]+ \(flow 5, class 0, length 100, time [0-9]+\)|end of test): [0-9]+ failures? ?, last: command [0-9]+ \(opcode [24]\) at effect cycle [0-9]+: status (10, model gives 9|8, model gives 0)$$
-RATE_SERVICE_REASON := model: grant [0-9]+ \(flow 20[01], class 1, length [0-9]+, time [0-9]+\): [0-9]+ failures? ?, last: grant [0-9]+ \(flow 20[01], class 1, length [0-9]+, decision cycle [0-9]+\): (the model grants flow 20[01], class 1, length [0-9]+|no class may take part in that decision)$$|inverse rate 0x0(08|40)00000: second grant of flow 200 \(1954 bytes\) decided in cycle [0-9]+, [0-9]+ cycles after its post-grant event, expected within 456$$|events dropped by the model: expected 0x0, observed 0x[0-9a-f]+$$|model: end of test: [0-9]+ failures? ?, last: backlog left in the model at cycle [0-9]+:
-KNOWN_REASON_test-top-rate-in-service      := $(RATE_SERVICE_REASON)
-KNOWN_REASON_test-top-rate-in-service-slow := $(RATE_SERVICE_REASON)
 KNOWN_REASON_test-model-fair-lead         := $(FLUID_REASON)
 KNOWN_REASON_test-release-engine-group    := [0-9]+ burst entries not accepted before their due time|expected release of 0:[0-9]+, none seen
 KNOWN_REASON_test-release-engine-tenant   := expected release of 1:[0-9]+, none seen|[0-9]+ releases presented late|[0-9]+ entries never released

@@ -313,17 +313,6 @@ fails for the reason given here and on nothing else.
        specification sections 5.3 and 5.4 give CMD_ERR_IDLE and CMD_OK,
        because the command unit learns that the removal has ended only when
        the sequencer applies the post-grant event.
-   * - test-top-rate-in-service, test-top-rate-in-service-slow
-     - Fail, because a pacing rate set on a flow in service is applied to
-       the frame already granted. At the post-grant event the release time
-       advances by the granted length at the new rate and the flow waits in
-       the release list, where specification sections 5.4 and 6.8 use the
-       new rate from the next grant. At 2 ns a byte the flow is granted
-       again 722 cycles after its post-grant event, and at 16 ns a byte (the
-       second test) 10,978 cycles after it, instead of within 456 cycles.
-       The model, which grants the flow first, then also finds events for
-       the other flow in states that do not admit them and backlog left at
-       the end.
    * - Starvation alarm limits
      - The age count follows the decision timeline, and the tenant taken by
        a decision leaves its class's count at the decision. The sequencer
