@@ -95,7 +95,8 @@ KNOWN_FAIL := test-top-visibility test-top-reset-traffic-paced test-top-reset-sh
               test-olist-bound-slot test-olist-narrow-bound-slot \
               test-olist-extract-option-slot test-olist-narrow-extract-option-slot \
               test-olist-freed-slot test-olist-narrow-freed-slot \
-              test-olist-two-winners-slot test-olist-narrow-two-winners-slot
+              test-olist-two-winners-slot test-olist-narrow-two-winners-slot \
+              test-top-release-lag-burst test-top-release-lag-push test-top-release-lag-slew
 
 # Tests listed for the release bound run with +bound_measure, under which the
 # model prints the misses on a BOUND line instead of failing them. Each must
@@ -114,6 +115,7 @@ KNOWN_BOUND := test-top-reset-traffic-paced test-top-reset-short-release test-to
 OLIST_SLOT_REASON  := request on parent [0-9]+ waited
 OLIST_REACH_REASON := : not reached, responses [0-9]+ cycles apart|: no case one slot apart
 FLUID_REASON       := fluid share: [0-9]+ grants past the bound|^fluid: ([0-9]+ grants,|flow [0-9]+:) [0-9]+ violations,
+LAG_BOUND_REASON   := model: grant [0-9]+ \(flow [0-9]+, class [0-9], length [0-9]+, time [0-9]+\): 1 failure , last: release bound:
 ALARM_LATE_REASON  := class [0-9]+: alarm (not set|due in cycle)|class [0-9]+: irq from ERR_STARVATION:|(ERR_STATUS|CLASS_STATUS.ALARM) after the alarm:|error status at the end: expected 0x0, observed 0x40$$
 
 KNOWN_REASON_test-top-visibility          := event against a decision: no event visible at offset (-1|0)$$
@@ -129,6 +131,9 @@ KNOWN_REASON_test-top-alarm-alone         := $(ALARM_LATE_REASON)
 KNOWN_REASON_test-top-model-slow-engine   := Assertion failed in \S+\.u_root_chk\.a_length_in_time:
 KNOWN_REASON_test-top-stress-cmd-lag      := Assertion failed in \S+\.u_ctl_chk\.a_remove_result_in_time:
 KNOWN_REASON_test-model-fair-lead         := $(FLUID_REASON)
+KNOWN_REASON_test-top-release-lag-burst   := Assertion failed in \S+\.u_release_time_chk\.a_job_after_front:
+KNOWN_REASON_test-top-release-lag-push    := Assertion failed in \S+\.u_release_time_chk\.a_job_after_front:|$(LAG_BOUND_REASON)
+KNOWN_REASON_test-top-release-lag-slew    := Assertion failed in \S+\.u_release_time_chk\.a_changes_kept:|$(LAG_BOUND_REASON)
 KNOWN_REASON_test-release-engine-group    := [0-9]+ burst entries not accepted before their due time|expected release of 0:[0-9]+, none seen
 KNOWN_REASON_test-release-engine-tenant   := expected release of 1:[0-9]+, none seen|[0-9]+ releases presented late|[0-9]+ entries never released
 KNOWN_REASON_test-olist-slot-stream                := $(OLIST_SLOT_REASON)

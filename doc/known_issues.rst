@@ -314,6 +314,30 @@ fails for the reason given here and on nothing else.
        changes is the limit of the sequencer, which can lag the clock by any
        number of cycles up to the 2^24 that an assertion allows. The
        real-time paths of the Normanton-TM Scheduler Design keep no lag.
+   * - test-top-release-lag-burst, test-top-release-lag-push
+     - Fail. While the scheduler is busy, the release list follows the
+       scheduler's own logical cycle and not the older events that the event
+       lane has still to apply, and its list time never goes back. The list
+       time therefore passes the cycle of an event that the lane applies
+       later, and the lane then needs the time base of a cycle that the list
+       has left behind, which stops the run on a_job_after_front of the
+       release time checker. A paced new backlog takes the time base of its
+       cycle as its release time, so when that time base has a fraction the
+       flow goes to the release list due in the next cycle (specification
+       section 6.8), and once the list time has passed that cycle, its
+       release comes later than specification section 6.11 gives.
+       test-top-release-lag-burst stops during its burst of 408 paced new
+       backlogs, and test-top-release-lag-push during its burst of 64,
+       before the new backlog of its paced flow. Their paced grants also
+       miss the release bound, like the other pacing tests (row Release
+       bound).
+   * - test-top-release-lag-slew
+     - Fails. The store of increment changes not yet given to the release
+       list holds 16, and the scheduler is still applying a burst of 60 paced
+       new backlogs when 24 writes of TIME_INC follow it, so the 17th change
+       finds the store full and a_changes_kept of the release time checker
+       stops the run. Its paced grants also miss the release bound, like the
+       other pacing tests.
    * - Command unit file size
      - nmt_sched_cmd.sv holds about 700 lines of logic after the flush walk
        was split off (nmt_sched_cmd_flush.sv), and nmt_ctl.sv about 910

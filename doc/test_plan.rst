@@ -795,6 +795,48 @@ read back to back, about every 4 cycles, so ALARM is checked to within that
 interval, and irq checks ERR_STARVATION to the cycle. The limit is written
 only after the class's last decision before the outcome.
 
+The tests of release times while the scheduler applies its inputs behind the
+clock are listed in the following table. Each compares every grant with the
+model. A decision waits until every input visible before it has been
+applied, so how far the block stands behind shows as the wait of a decision
+that could have been made earlier.
+
+============================== =================================================
+Target                         Drives and checks
+============================== =================================================
+test-top-release-lag-burst     Tenant 9 with 400 flows paced at 40 bytes/ns and
+                               tenant 10 with 8 flows paced at 2 bytes/ns in
+                               paused class 2, one new backlog a cycle for
+                               each flow (64 to 263 bytes, 1,000 for tenant
+                               10), then the class resumed and drained (fails
+                               unless the first decision after the resume
+                               waits at least 1,000 cycles for the burst)
+test-top-release-lag-push      A flow P paced at 10 ns a byte in class 0 goes
+                               idle after one grant, and its next new backlog
+                               comes inside a burst of 64 paced new backlogs
+                               of paused class 2 that fills the event queue,
+                               so that P waits in the release list. Classes 0
+                               and 1 are paused meanwhile, with an unpaced
+                               flow listed in class 1 and class 3 backlogged,
+                               and resume in the cycle in which P's release is
+                               visible, so the first decision of either must
+                               take P (fails unless P is due 1 to 120 cycles
+                               after its new backlog is visible and at least
+                               32 events of the burst come in the 1,000
+                               cycles before it)
+test-top-release-lag-slew      Eight tenants of classes 0 to 3, each with a
+                               flow paced at 800 ns a byte waiting in the
+                               release list and an unpaced sibling, 60 new
+                               backlogs of flows paced at 50 bytes/ns in class
+                               7, then 24 writes of TIME_INC alternating
+                               0x30000 and 0x25A5A and an event for each
+                               sibling. The waiting flows are released after
+                               the writes, whose responses may come at any
+                               time (fails unless the first decision of class
+                               7, possible before the first write, waits until
+                               after the 17th is offered)
+============================== =================================================
+
 4.2 Random tests
 ----------------
 

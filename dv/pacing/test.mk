@@ -49,6 +49,25 @@ test-top-pace-random: $(PACING_TOP_TB)
 	$(call top_run,reduced,pace_random,kyanite,382)
 
 # ----------------------------------------------------------------------------
+# Release times while the scheduler lags
+# ----------------------------------------------------------------------------
+LAG_TESTS := test-top-release-lag-burst test-top-release-lag-push test-top-release-lag-slew
+.PHONY: $(LAG_TESTS)
+TESTS += $(LAG_TESTS)
+
+# 408 paced new backlogs, one a cycle, in a paused class
+test-top-release-lag-burst: $(PACING_TOP_TB)
+	$(call top_run,reduced,release_lag_burst,marble,401)
+
+# A release list push due a few cycles after its own cycle, behind a burst
+test-top-release-lag-push: $(PACING_TOP_TB)
+	$(call top_run,reduced,release_lag_push,nephrite,411)
+
+# 24 increment changes while the scheduler is behind the clock
+test-top-release-lag-slew: $(PACING_TOP_TB)
+	$(call top_run,reduced,release_lag_slew,obsidian,421)
+
+# ----------------------------------------------------------------------------
 # Rate with a paced share of the flows
 # ----------------------------------------------------------------------------
 # The uniform rate scenario with every fourth flow paced at 10 Gb/s. Like

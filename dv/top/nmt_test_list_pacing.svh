@@ -6,6 +6,7 @@
 `include "nmt_test_shape_tenants.svh"
 `include "nmt_test_pace_release.svh"
 `include "nmt_test_pace_random.svh"
+`include "nmt_test_release_lag.svh"
 
 function automatic nmt_test_base nmt_test_create_pacing(string name, nmt_tb_env env);
   nmt_test_pace_alone      alone;
@@ -18,6 +19,9 @@ function automatic nmt_test_base nmt_test_create_pacing(string name, nmt_tb_env 
   nmt_test_release_wrap    wrap;
   nmt_test_pace_random     random;
   nmt_test_pace_rate       rate;
+  nmt_test_release_lag_burst lag_burst;
+  nmt_test_release_lag_push  lag_push;
+  nmt_test_release_lag_slew  lag_slew;
   case (name)
     "pace_alone": begin
       alone = new(env);
@@ -58,6 +62,18 @@ function automatic nmt_test_base nmt_test_create_pacing(string name, nmt_tb_env 
     "rate_paced": begin
       rate = new(env, name);
       return rate;
+    end
+    "release_lag_burst": begin
+      lag_burst = new(env);
+      return lag_burst;
+    end
+    "release_lag_push": begin
+      lag_push = new(env);
+      return lag_push;
+    end
+    "release_lag_slew": begin
+      lag_slew = new(env);
+      return lag_slew;
     end
     default: return null;
   endcase
