@@ -778,47 +778,55 @@ module nmt_sched
   // --------------------------------------------------------------------------
   // Logical cycle and its time base
   // --------------------------------------------------------------------------
-  // The release list follows the oldest job in hand, or the oldest input
-  // waiting, late refill outcomes included. A job that reads the time base
-  // of its own cycle takes it from a second read of the history, asked in
-  // the cycle the job is taken.
-  cycle_t                     front_request;
-  cycle_t                     front_cycle;
-  time_t                      front_time;
-  cycle_t                     job_request;
-  time_t                      job_time_base;
-  logic                       time_load_q;
-  logic                       lane_time_load_q;
+  // The release list follows the oldest job still to be applied: the job of
+  // the sequencer and of the event lane, the head of every input queue and
+  // the oldest late refill outcome, whatever the sequencer is doing. Each
+  // queue is filled in logical order, so its head is its oldest entry. A job
+  // that reads the time base of its own cycle takes it from a second read of
+  // the history, asked in the cycle the job is taken.
+  localparam int unsigned WAIT_JOB = 0;
+  localparam int unsigned WAIT_LANE = 1;
+  localparam int unsigned WAIT_RELEASE = 2;
+  localparam int unsigned WAIT_EVENT = 3;
+  localparam int unsigned WAIT_OUTCOME = 4;
+  localparam int unsigned WAIT_COMMAND = 5;
+  localparam int unsigned WAIT_REFILL = 6;
+  localparam int unsigned WAITS = 7;
+
+  cycle_t front_request;
+  cycle_t front_cycle;
+  time_t  front_time;
+  cycle_t job_request;
+  time_t  job_time_base;
+  logic   time_load_q;
+  logic   lane_time_load_q;
+  cycle_t waiting_cycle    [  WAITS];
+  cycle_t waiting_pair     [WAITS/2];
 
   // A moved listed or head flow is placed in its new tenant by a flow
   // release job of the lane, taken as its command ends.
-  logic                       place_load_q;
+  logic   place_load_q;
 
-  always_comb begin
-    front_request = now_q;
-    if (state_q != SQ_IDLE) begin
-      front_request = job_time_q;
-    end else begin
-      if (release_due && cycle_le(rel.rel_cycle, front_request)) begin
-        front_request = rel.rel_cycle;
-      end
-      if (event_due && cycle_le(evq.event_head.due, front_request)) begin
-        front_request = evq.event_head.due;
-      end
-      if (outcome_due && cycle_le(outcome_head.due, front_request)) begin
-        front_request = outcome_head.due;
-      end
-      if (command_due && cycle_le(command_head.due, front_request)) begin
-        front_request = command_head.due;
-      end
-      if (refill_late && cycle_le(refill_late_due, front_request)) begin
-        front_request = refill_late_due;
-      end
-    end
-    if (lane_busy && cycle_le(lane_time, front_request)) begin
-      front_request = lane_time;
-    end
-  end
+  function automatic cycle_t older(input cycle_t first, input cycle_t second);
+    return cycle_le(first, second) ? first : second;
+  endfunction
+
+  // Every waiting cycle is at or before now, which stands in for an empty one
+  assign waiting_cycle[WAIT_JOB] = seq_job_q ? job_time_q : now_q;
+  assign waiting_cycle[WAIT_LANE] = lane_busy ? lane_time : now_q;
+  assign waiting_cycle[WAIT_RELEASE] = release_due ? rel.rel_cycle : now_q;
+  assign waiting_cycle[WAIT_EVENT] = event_due ? evq.event_head.due : now_q;
+  assign waiting_cycle[WAIT_OUTCOME] = outcome_due ? outcome_head.due : now_q;
+  assign waiting_cycle[WAIT_COMMAND] = command_due ? command_head.due : now_q;
+  assign waiting_cycle[WAIT_REFILL] = refill_late ? refill_late_due : now_q;
+
+  // Oldest of them, as a tree
+  assign waiting_pair[0] = older(waiting_cycle[WAIT_JOB], waiting_cycle[WAIT_LANE]);
+  assign waiting_pair[1] = older(waiting_cycle[WAIT_RELEASE], waiting_cycle[WAIT_EVENT]);
+  assign waiting_pair[2] = older(waiting_cycle[WAIT_OUTCOME], waiting_cycle[WAIT_COMMAND]);
+  assign front_request = older(
+      older(waiting_pair[0], waiting_pair[1]), older(waiting_pair[2], waiting_cycle[WAIT_REFILL])
+  );
 
   always_comb begin
     job_request = now_q;
