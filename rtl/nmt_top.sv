@@ -258,7 +258,8 @@ module nmt_top
       .grant_len        (csr_bus.grant_len),
       .decision_held    (csr_bus.decision_wait),
       .pending_full_slot(csr_bus.pending_full),
-      .command_slot     (csr_bus.command_slot)
+      .command_slot     (csr_bus.command_slot),
+      .time_inc_room    (csr_bus.time_inc_room)
   );
 
   // --------------------------------------------------------------------------

@@ -36,6 +36,7 @@ module nmt_csr_harness
     output logic                    enable,
     output time_t                   time_now,
     output logic   [TIME_INC_W-1:0] time_inc,
+    input  logic                    time_inc_room,
     output logic   [   CLASSES-1:0] class_enable,
     output logic   [   CLASSES-1:0] class_shape,
     output rate_t                   class_rate          [CLASSES],
@@ -111,6 +112,7 @@ module nmt_csr_harness
   assign enable               = csr.enable;
   assign time_now             = csr.time_now;
   assign time_inc             = csr.time_inc;
+  assign csr.time_inc_room    = time_inc_room;
   assign class_enable         = csr.class_enable;
   assign class_shape          = csr.class_shape;
   assign class_rate           = csr.class_rate;

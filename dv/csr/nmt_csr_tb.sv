@@ -113,6 +113,7 @@ module nmt_csr_tb
       .enable              (tb.enable),
       .time_now            (tb.time_now),
       .time_inc            (tb.time_inc),
+      .time_inc_room       (tb.time_inc_room),
       .class_enable        (tb.class_enable),
       .class_shape         (tb.class_shape),
       .class_rate          (tb.class_rate),
@@ -189,6 +190,7 @@ module nmt_csr_tb
     tb.decision_wait   = 1'b0;
     tb.pending_full    = 1'b0;
     tb.command_slot    = 1'b0;
+    tb.time_inc_room   = 1'b1;
     tb.cmd_ready       = 1'b0;
     tb.result_valid    = 1'b0;
     foreach (tb.class_weight_sum[c]) tb.class_weight_sum[c] = '0;

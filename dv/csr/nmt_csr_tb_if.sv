@@ -38,6 +38,7 @@ interface nmt_csr_tb_if #(
   logic                           enable;
   time_t                          time_now;
   logic        [  TIME_INC_W-1:0] time_inc;
+  logic                           time_inc_room;
   logic        [     CLASSES-1:0] class_enable;
   logic        [     CLASSES-1:0] class_shape;
   rate_t                          class_rate          [CLASSES];

@@ -271,8 +271,17 @@ module nmt_csr
       .violation (sigma_violation)
   );
 
-  assign write_ready = !sigma_write || sigma_done;
-  assign write_error = (write_target.kind == REG_NONE) || (sigma_write && sigma_violation);
+  // --------------------------------------------------------------------------
+  // Time increment hold
+  // --------------------------------------------------------------------------
+  // A TIME_INC write waits in the front end while the scheduler keeps as many
+  // increment changes as it can, until the release list has passed one.
+  logic time_inc_wait;
+
+  assign time_inc_wait = write_valid && (write_target.kind == REG_TIME_INC) && !csr.time_inc_room;
+
+  assign write_ready   = (!sigma_write || sigma_done) && !time_inc_wait;
+  assign write_error   = (write_target.kind == REG_NONE) || (sigma_write && sigma_violation);
 
   // Write strobes per register, in the cycle the write takes effect
   logic write_commit;

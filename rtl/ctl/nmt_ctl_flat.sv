@@ -126,6 +126,7 @@ module nmt_ctl_flat
   // read.
   assign csr_bus.enable          = 1'b0;
   assign csr_bus.time_inc        = '0;
+  assign csr_bus.time_inc_room   = 1'b0;
   assign csr_bus.class_enable    = '0;
   assign csr_bus.class_shape     = '0;
   assign csr_bus.class_xoff      = '0;
@@ -173,7 +174,8 @@ module nmt_ctl_flat
 
   logic unused_members;
 
-  assign unused_members = ^{csr_bus.time_now, csr_bus.enable, csr_bus.time_inc, csr_bus.class_enable,
+  assign unused_members = ^{csr_bus.time_now, csr_bus.enable, csr_bus.time_inc,
+      csr_bus.time_inc_room, csr_bus.class_enable,
       csr_bus.class_shape, csr_bus.class_xoff, csr_bus.error_event, csr_bus.grant,
       csr_bus.grant_class, csr_bus.grant_len, csr_bus.replay, csr_bus.bank_stall,
       csr_bus.event_dropped, csr_bus.hazard_stall, csr_bus.decision_wait, csr_bus.pending_full,

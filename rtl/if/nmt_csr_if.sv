@@ -12,6 +12,7 @@ interface nmt_csr_if #(
   logic                           enable;
   time_t                          time_now;
   logic        [  TIME_INC_W-1:0] time_inc;
+  logic                           time_inc_room;
 
   // Class configuration
   logic        [     CLASSES-1:0] class_enable;
@@ -64,6 +65,7 @@ interface nmt_csr_if #(
       output enable,
       output time_now,
       output time_inc,
+      input time_inc_room,
       output class_enable,
       output class_shape,
       output class_rate,
@@ -101,6 +103,7 @@ interface nmt_csr_if #(
       input enable,
       input time_now,
       input time_inc,
+      output time_inc_room,
       input class_enable,
       input class_shape,
       input class_rate,
@@ -156,6 +159,7 @@ interface nmt_csr_if #(
       input enable,
       input time_now,
       input time_inc,
+      input time_inc_room,
       input class_enable,
       input class_shape,
       input class_rate,

@@ -15,6 +15,7 @@ module nmt_sched
   import nmt_release_pkg::release_kind_e;
   import nmt_release_pkg::REL_FLOW;
   import nmt_release_pkg::REL_TENANT;
+  import nmt_release_pkg::FRONT_HISTORY;
 #(
     // Event jobs arrive with their flow already checked, so the flow count
     // is unused here.
@@ -51,7 +52,10 @@ module nmt_sched
     output len_t      grant_len,
     output logic      decision_held,
     output logic      pending_full_slot,
-    output logic      command_slot
+    output logic      command_slot,
+
+    // Room for one more time increment change
+    output logic time_inc_room
 );
 
   localparam int unsigned TENANT_ADDR_W = $clog2(NUM_TENANTS);
@@ -841,12 +845,18 @@ module nmt_sched
   // follows that cycle, which this history gives with the cycle.
   logic [TIME_INC_W-1:0] front_inc;
 
-  nmt_sched_release_time u_past (
+  // The change store matches the one of the release list, so that the changes
+  // held here and those ahead of its list time are counted against one limit.
+  nmt_sched_release_time #(
+      .CHANGES(FRONT_HISTORY)
+  ) u_past (
       .clk          (clk),
       .rst_n        (rst_n),
       .now          (now_q),
       .time_now     (regs.time_now),
       .time_inc     (regs.time_inc),
+      .change_room  (time_inc_room),
+      .horizon      (rel.horizon),
       .front_request(front_request),
       .front_cycle  (front_cycle),
       .front_time   (front_time),

@@ -18,6 +18,11 @@ module nmt_sched_release_time
     input time_t                   time_now,
     input logic   [TIME_INC_W-1:0] time_inc,
 
+    // Room for one more increment change, and the release horizon, which is
+    // at most N_REL + 1 cycles past the release list time
+    output logic   change_room,
+    input  cycle_t horizon,
+
     // Cycles for the release list, in order and with every cycle at which
     // the increment changes, each a cycle later with its time base and the
     // increment that follows it
@@ -79,10 +84,11 @@ module nmt_sched_release_time
   // of w + 1 is already known in w. Every change not yet presented to the
   // release list is kept, oldest first, with that cycle, its time and the
   // new increment.
-  cycle_t               change_cycle_q [CHANGES];
-  time_t                change_time_q  [CHANGES];
-  inc_t                 change_inc_q   [CHANGES];
+  cycle_t               change_cycle_q    [CHANGES];
+  time_t                change_time_q     [CHANGES];
+  inc_t                 change_inc_q      [CHANGES];
   logic   [COUNT_W-1:0] change_count_q;
+  logic   [COUNT_W-1:0] change_count_next;
   inc_t                 inc_last_q;
   inc_t                 inc_front_q;
   logic                 change_push;
@@ -93,6 +99,8 @@ module nmt_sched_release_time
   assign change_push = time_inc != inc_last_q;
   assign change_slot = SLOT_W'(change_count_q - COUNT_W'(change_pop));
   assign change_lost = change_push && !change_pop && (change_count_q == COUNT_W'(CHANGES));
+  assign change_count_next = change_count_q - COUNT_W'(change_pop) +
+      COUNT_W'(change_push && !change_lost);
 
   // The time base is zero in cycles 0 and 1, so the increment before reset
   // counts as zero and the first one is a change at cycle 1.
@@ -101,9 +109,8 @@ module nmt_sched_release_time
       change_count_q <= '0;
       inc_last_q     <= '0;
     end else begin
-      change_count_q <= change_count_q - COUNT_W'(change_pop) +
-          COUNT_W'(change_push && !change_lost);
-      inc_last_q <= time_inc;
+      change_count_q <= change_count_next;
+      inc_last_q     <= time_inc;
     end
   end
 
@@ -119,6 +126,50 @@ module nmt_sched_release_time
       change_cycle_q[change_slot] <= now + cycle_t'(1);
       change_time_q[change_slot]  <= time_now + TIME_W'(inc_last_q);
       change_inc_q[change_slot]   <= time_inc;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Changes ahead of the release list time
+  // --------------------------------------------------------------------------
+  // The release list keeps a presented change until its list time has passed
+  // it, in a store of CHANGES entries as well, so a presented change stays
+  // counted until the horizon shows the list time at or past its cycle. The
+  // register file holds a TIME_INC write while the two counts fill CHANGES.
+  // Writes commit at most once in two cycles, so the change of one write is
+  // counted before the next one is let through.
+  cycle_t               passed_bound;
+  cycle_t               ahead_cycle_q    [CHANGES];
+  logic   [COUNT_W-1:0] ahead_count_q;
+  logic   [COUNT_W-1:0] ahead_count_next;
+  logic                 ahead_pop;
+  logic   [ SLOT_W-1:0] ahead_slot;
+  logic   [  COUNT_W:0] kept_next;
+
+  assign passed_bound     = horizon - cycle_t'(N_REL + 1);
+  assign ahead_pop        = (ahead_count_q != '0) && cycle_le(ahead_cycle_q[0], passed_bound);
+  assign ahead_slot       = SLOT_W'(ahead_count_q - COUNT_W'(ahead_pop));
+  assign ahead_count_next = ahead_count_q - COUNT_W'(ahead_pop) + COUNT_W'(change_pop);
+  assign kept_next        = (COUNT_W + 1)'(change_count_next) + (COUNT_W + 1)'(ahead_count_next);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ahead_count_q <= '0;
+      change_room   <= 1'b1;
+    end else begin
+      ahead_count_q <= ahead_count_next;
+      change_room   <= kept_next < (COUNT_W + 1)'(CHANGES);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned k = 0; k < CHANGES; k++) begin
+      if (ahead_pop && (k + 1 < CHANGES)) begin
+        ahead_cycle_q[k] <= ahead_cycle_q[(k+1)%CHANGES];
+      end
+    end
+    if (change_pop) begin
+      ahead_cycle_q[ahead_slot] <= change_cycle_q[0];
     end
   end
 
