@@ -424,11 +424,12 @@ transfer, and ``s_axil_arready`` stays low from that transfer until its data
 has been accepted. ``s_axil_rvalid`` rises two cycles after the read address
 transfer. ``s_axil_bvalid`` rises two cycles after the latest of the write
 address transfer, the write data transfer and the acceptance of the previous
-write response, later for CLASS_SIGMA by the check of section 4.6. Reads and
-writes proceed independently. When a read
-returns the value of the cycle in which a write to the same register takes
-effect, it returns the new value. The ready outputs may be low in any cycle,
-and the master must not rely on their pattern.
+write response, later for CLASS_SIGMA by the check of section 4.6, and later
+for TIME_INC while the block keeps 16 increment changes (section 4.3). Reads
+and writes proceed independently. When a read returns the value of the cycle
+in which a write to the same register takes effect, it returns the new value.
+The ready outputs may be low in any cycle, and the master must not rely on
+their pattern.
 
 A write with a byte strobe low leaves that byte of the register as it was.
 Fields that act on a write (the command doorbell, the write-one-to-clear

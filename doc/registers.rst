@@ -109,6 +109,17 @@ reset value 0x00025A5A (154,202) is 2.352936 ns, the nearest value to one
 period of 425 MHz. The increment may be changed at any time, and the time base
 itself cannot be written.
 
+The block applies each input in its own logical cycle, which can lie many
+cycles behind the clock, and needs the time base of that cycle. It therefore
+keeps every change of the increment until its release list time has reached
+the cycle of the change, up to 16 changes. A TIME_INC write that finds 16
+changes kept is accepted but waits, and its ``s_axil_bvalid`` rises once the
+release list time has reached the oldest of them (section 3.6). The write then
+takes effect like any other. The wait lasts as long as the block takes to
+apply the inputs of the cycles up to that change, which after a long burst of
+new backlogs can be thousands of cycles. A write that leaves the increment as
+it was adds no change, but it waits in the same way.
+
 The time base is 80 bits wide: bits 15:0 are the fraction of a ns and bits
 79:16 are whole ns. It is read through three registers, as given in the
 following table.

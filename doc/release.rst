@@ -142,7 +142,9 @@ client lags.
 Every release that is not yet in the queue is visible in cycle ``horizon`` or
 later. The client may therefore apply an input of a cycle c once c is before
 the visibility cycle of the queue head, or, with the queue empty, before
-``horizon``.
+``horizon``. ``horizon`` is at most N_REL + 1 cycles after the list time
+(section 3.4), so the list time has reached every client cycle up to
+``horizon`` - N_REL - 1.
 
 3.4 List time
 -------------
@@ -161,6 +163,9 @@ which that increment changes. Cycles between two client cycles that are more
 than one apart have no time base at the port. The list time steps across
 them in powers of two of the increment of the older client cycle, which is
 constant up to the newer one, so the time base of every cycle is exact.
+The unit keeps at most FRONT_HISTORY presented changes ahead of the list
+time (section 5.4), and the client presents no change while that many may be
+ahead.
 
 4. Behaviour
 ============
