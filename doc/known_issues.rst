@@ -321,11 +321,12 @@ fails for the reason given here and on nothing else.
        cycle of such a release. A push from that release job is then checked
        against a later list time (a_push_ahead), and an entry that it pushes
        and that is due in between is released later than specification
-       section 6.11 gives. Holding the list's cycle at the horizon closes
-       this, but the list time then gains at most N_REL + 1 cycles per round
-       trip through the release list, and test-top-stress-cmd stopped on
-       a_remove_result_in_time when this was tried. Found by reading, not
-       seen in a test.
+       section 6.11 gives. Holding the list's cycle at the horizon would
+       close this, but the list time would then gain at most N_REL + 1
+       cycles per round trip through the release list, which holds a
+       lagging sequencer back further (a remove result of test-top-stress-cmd
+       then comes later than a_remove_result_in_time allows). Found by
+       reading, not seen in a test.
    * - Command unit file size
      - nmt_sched_cmd.sv holds about 700 lines of logic after the flush walk
        was split off (nmt_sched_cmd_flush.sv), and nmt_ctl.sv about 910
