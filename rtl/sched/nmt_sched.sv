@@ -783,11 +783,11 @@ module nmt_sched
   // Logical cycle and its time base
   // --------------------------------------------------------------------------
   // The release list follows the oldest job still to be applied: the job of
-  // the sequencer and of the event lane, the head of every input queue and
-  // the oldest late refill outcome, whatever the sequencer is doing. Each
-  // queue is filled in logical order, so its head is its oldest entry. A job
-  // that reads the time base of its own cycle takes it from a second read of
-  // the history, asked in the cycle the job is taken.
+  // the sequencer and of the event lane, the head of every input queue, the
+  // oldest late refill outcome and the next release, whatever the sequencer
+  // is doing. Each queue is filled in logical order, so its head is its
+  // oldest entry. A job that reads the time base of its own cycle takes it
+  // from a second read of the history, asked in the cycle the job is taken.
   localparam int unsigned WAIT_JOB = 0;
   localparam int unsigned WAIT_LANE = 1;
   localparam int unsigned WAIT_RELEASE = 2;
@@ -815,10 +815,47 @@ module nmt_sched
     return cycle_le(first, second) ? first : second;
   endfunction
 
-  // Every waiting cycle is at or before now, which stands in for an empty one
+  // Release list occupancy
+  // A release not yet queued comes at the horizon or later, and two cycles
+  // or more after the release before it. The list's cycle is held there
+  // only while the release list holds an entry, because the list time then
+  // gains at most N_REL + 1 cycles per round trip through the release list.
+  localparam int unsigned LISTED_W = $bits(entry_id_t) + 1;
+
+  logic   [LISTED_W-1:0] listed_q;
+  logic                  released_q;
+  cycle_t                release_next_q;
+  cycle_t                release_floor;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      listed_q   <= '0;
+      released_q <= 1'b0;
+    end else begin
+      listed_q <= listed_q + LISTED_W'(rel.push_valid && rel.push_ready) -
+          LISTED_W'(rel.rel_valid && rel.rel_ready);
+      if (rel.rel_valid && rel.rel_ready) begin
+        released_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rel.rel_valid && rel.rel_ready) begin
+      release_next_q <= rel.rel_cycle + cycle_t'(2);
+    end
+  end
+
+  assign release_floor = (released_q && cycle_le(
+      rel.horizon, release_next_q
+  )) ? release_next_q : rel.horizon;
+
+  // Every waiting cycle but a release is at or before now, which stands in
+  // for an empty place
   assign waiting_cycle[WAIT_JOB] = seq_job_q ? job_time_q : now_q;
   assign waiting_cycle[WAIT_LANE] = lane_busy ? lane_time : now_q;
-  assign waiting_cycle[WAIT_RELEASE] = release_due ? rel.rel_cycle : now_q;
+  assign waiting_cycle[WAIT_RELEASE] = rel.rel_valid ? rel.rel_cycle :
+      ((listed_q != '0) ? release_floor : now_q);
   assign waiting_cycle[WAIT_EVENT] = event_due ? evq.event_head.due : now_q;
   assign waiting_cycle[WAIT_OUTCOME] = outcome_due ? outcome_head.due : now_q;
   assign waiting_cycle[WAIT_COMMAND] = command_due ? command_head.due : now_q;
