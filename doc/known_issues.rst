@@ -304,29 +304,14 @@ fails for the reason given here and on nothing else.
        cycles are kept, and an older cycle's time is counted back from the
        first change of the time increment after it, or from the present,
        with the increment in force up to there. The release list follows
-       the oldest job in hand or waiting in an input queue, and every
-       increment change is kept until the release list time has reached it. The register file
+       the oldest job still to be applied, and every increment change is
+       kept until the release list time has reached it. The register file
        holds a TIME_INC write while 16 changes are kept (block
        specification, section 4.3), so a due cycle or a release time is
        exact however often the increment is written, and the write waits
        for as long as the sequencer lags. The lag itself is bounded only by
        the 2^24 cycles that an assertion allows. The real-time paths of the
        Normanton-TM Scheduler Design keep no lag.
-   * - Releases behind the list's cycle
-     - A release that the release list has not yet put in its queue comes at
-       the horizon or later, and the list's cycle follows only the queued
-       releases. When the sequencer's oldest waiting job lies past the
-       horizon, which happens while the list time holds for a burst of due
-       entries or trails a lagging sequencer, the list's cycle can pass the
-       cycle of such a release. A push from that release job is then checked
-       against a later list time (a_push_ahead), and an entry that it pushes
-       and that is due in between is released later than specification
-       section 6.11 gives. Holding the list's cycle at the horizon would
-       close this, but the list time would then gain at most N_REL + 1
-       cycles per round trip through the release list, which holds a
-       lagging sequencer back further (a remove result of test-top-stress-cmd
-       then comes later than a_remove_result_in_time allows). Found by
-       reading, not seen in a test.
    * - Command unit file size
      - nmt_sched_cmd.sv holds about 700 lines of logic after the flush walk
        was split off (nmt_sched_cmd_flush.sv), and nmt_ctl.sv about 910

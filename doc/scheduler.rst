@@ -768,9 +768,11 @@ visible in its cycle has been applied and the decision before it has
 finished, so each grant carries the time base of its real decision cycle.
 Inputs are applied after their visibility cycles, which needs the time base of
 past cycles from ``nmt_sched_release_time``. The release list follows the
-oldest job in hand or waiting in an input queue, rather than the clock: the
-jobs of the sequencer and of the event lane, the head of each input queue and
-the oldest late refill outcome. The time history holds the last 2,048 cycles,
+oldest job still to be applied, rather than the clock: the jobs of the
+sequencer and of the event lane, the head of each input queue, the oldest late
+refill outcome and, while the release list holds an entry, the earliest cycle
+of a release not yet queued. That cycle is the release horizon, or two cycles
+after the last release when that is later (block specification, section 6.11). The time history holds the last 2,048 cycles,
 and an older cycle is counted back from the first change of the time increment
 after it. Every change is kept until the release list time has reached it, up
 to 16, because the register file holds a TIME_INC write while 16 are kept
