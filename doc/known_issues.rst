@@ -353,41 +353,15 @@ fails for the reason given here and on nothing else.
        release routes need the time base of that cycle. The last 2,048
        cycles are kept, and an older cycle's time is counted back from the
        first change of the time increment after it, or from the present,
-       with the increment in force up to there. Up to 16 increment changes
-       that the release list has not yet been given are kept, and the
-       release list follows the scheduler's logical cycle with every one of
-       them among its cycles, so its power-of-two steps across gaps take the
-       increment in force there. A due cycle or a release time is therefore
-       exact unless more than 16 increment changes fall within the lag of the
-       release list behind the present, or more than 16 lie ahead of its list
-       time, and an assertion fails in either case. A bounded store of
-       changes is the limit of the sequencer, which can lag the clock by any
-       number of cycles up to the 2^24 that an assertion allows. The
-       real-time paths of the Normanton-TM Scheduler Design keep no lag.
-   * - test-top-release-lag-burst, test-top-release-lag-push
-     - Fail. While the scheduler is busy, the release list follows the
-       scheduler's own logical cycle and not the older events that the event
-       lane has still to apply, and its list time never goes back. The list
-       time therefore passes the cycle of an event that the lane applies
-       later, and the lane then needs the time base of a cycle that the list
-       has left behind, which stops the run on a_job_after_front of the
-       release time checker. A paced new backlog takes the time base of its
-       cycle as its release time, so when that time base has a fraction the
-       flow goes to the release list due in the next cycle (specification
-       section 6.8), and once the list time has passed that cycle, its
-       release comes later than specification section 6.11 gives.
-       test-top-release-lag-burst stops during its burst of 408 paced new
-       backlogs, and test-top-release-lag-push during its burst of 64,
-       before the new backlog of its paced flow. Their paced grants also
-       miss the release bound, like the other pacing tests (row Release
-       bound).
-   * - test-top-release-lag-slew
-     - Fails. The store of increment changes not yet given to the release
-       list holds 16, and the scheduler is still applying a burst of 60 paced
-       new backlogs when 24 writes of TIME_INC follow it, so the 17th change
-       finds the store full and a_changes_kept of the release time checker
-       stops the run. Its paced grants also miss the release bound, like the
-       other pacing tests.
+       with the increment in force up to there. The release list follows
+       the oldest job still to be applied, and every increment change is
+       kept until the release list time has reached it. The register file
+       holds a TIME_INC write while 16 changes are kept (block
+       specification, section 4.3), so a due cycle or a release time is
+       exact however often the increment is written, and the write waits
+       for as long as the sequencer lags. The lag itself is bounded only by
+       the 2^24 cycles that an assertion allows. The real-time paths of the
+       Normanton-TM Scheduler Design keep no lag.
    * - Command unit file size
      - nmt_sched_cmd.sv holds about 700 lines of logic after the flush walk
        was split off (nmt_sched_cmd_flush.sv), and nmt_ctl.sv about 910

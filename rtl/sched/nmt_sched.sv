@@ -15,6 +15,7 @@ module nmt_sched
   import nmt_release_pkg::release_kind_e;
   import nmt_release_pkg::REL_FLOW;
   import nmt_release_pkg::REL_TENANT;
+  import nmt_release_pkg::FRONT_HISTORY;
 #(
     // Event jobs arrive with their flow already checked, so the flow count
     // is unused here.
@@ -51,7 +52,10 @@ module nmt_sched
     output len_t      grant_len,
     output logic      decision_held,
     output logic      pending_full_slot,
-    output logic      command_slot
+    output logic      command_slot,
+
+    // Room for one more time increment change
+    output logic time_inc_room
 );
 
   localparam int unsigned TENANT_ADDR_W = $clog2(NUM_TENANTS);
@@ -778,47 +782,92 @@ module nmt_sched
   // --------------------------------------------------------------------------
   // Logical cycle and its time base
   // --------------------------------------------------------------------------
-  // The release list follows the oldest job in hand, or the oldest input
-  // waiting, late refill outcomes included. A job that reads the time base
-  // of its own cycle takes it from a second read of the history, asked in
-  // the cycle the job is taken.
-  cycle_t                     front_request;
-  cycle_t                     front_cycle;
-  time_t                      front_time;
-  cycle_t                     job_request;
-  time_t                      job_time_base;
-  logic                       time_load_q;
-  logic                       lane_time_load_q;
+  // The release list follows the oldest job still to be applied: the job of
+  // the sequencer and of the event lane, the head of every input queue, the
+  // oldest late refill outcome and the next release, whatever the sequencer
+  // is doing. Each queue is filled in logical order, so its head is its
+  // oldest entry. A job that reads the time base of its own cycle takes it
+  // from a second read of the history, asked in the cycle the job is taken.
+  localparam int unsigned WAIT_JOB = 0;
+  localparam int unsigned WAIT_LANE = 1;
+  localparam int unsigned WAIT_RELEASE = 2;
+  localparam int unsigned WAIT_EVENT = 3;
+  localparam int unsigned WAIT_OUTCOME = 4;
+  localparam int unsigned WAIT_COMMAND = 5;
+  localparam int unsigned WAIT_REFILL = 6;
+  localparam int unsigned WAITS = 7;
+
+  cycle_t front_request;
+  cycle_t front_cycle;
+  time_t  front_time;
+  cycle_t job_request;
+  time_t  job_time_base;
+  logic   time_load_q;
+  logic   lane_time_load_q;
+  cycle_t waiting_cycle    [  WAITS];
+  cycle_t waiting_pair     [WAITS/2];
 
   // A moved listed or head flow is placed in its new tenant by a flow
   // release job of the lane, taken as its command ends.
-  logic                       place_load_q;
+  logic   place_load_q;
 
-  always_comb begin
-    front_request = now_q;
-    if (state_q != SQ_IDLE) begin
-      front_request = job_time_q;
+  function automatic cycle_t older(input cycle_t first, input cycle_t second);
+    return cycle_le(first, second) ? first : second;
+  endfunction
+
+  // Release list occupancy
+  // A release not yet queued comes at the horizon or later, and two cycles
+  // or more after the release before it. The list's cycle is held there
+  // only while the release list holds an entry, because the list time then
+  // gains at most N_REL + 1 cycles per round trip through the release list.
+  localparam int unsigned LISTED_W = $bits(entry_id_t) + 1;
+
+  logic   [LISTED_W-1:0] listed_q;
+  logic                  released_q;
+  cycle_t                release_next_q;
+  cycle_t                release_floor;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      listed_q   <= '0;
+      released_q <= 1'b0;
     end else begin
-      if (release_due && cycle_le(rel.rel_cycle, front_request)) begin
-        front_request = rel.rel_cycle;
+      listed_q <= listed_q + LISTED_W'(rel.push_valid && rel.push_ready) -
+          LISTED_W'(rel.rel_valid && rel.rel_ready);
+      if (rel.rel_valid && rel.rel_ready) begin
+        released_q <= 1'b1;
       end
-      if (event_due && cycle_le(evq.event_head.due, front_request)) begin
-        front_request = evq.event_head.due;
-      end
-      if (outcome_due && cycle_le(outcome_head.due, front_request)) begin
-        front_request = outcome_head.due;
-      end
-      if (command_due && cycle_le(command_head.due, front_request)) begin
-        front_request = command_head.due;
-      end
-      if (refill_late && cycle_le(refill_late_due, front_request)) begin
-        front_request = refill_late_due;
-      end
-    end
-    if (lane_busy && cycle_le(lane_time, front_request)) begin
-      front_request = lane_time;
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (rel.rel_valid && rel.rel_ready) begin
+      release_next_q <= rel.rel_cycle + cycle_t'(2);
+    end
+  end
+
+  assign release_floor = (released_q && cycle_le(
+      rel.horizon, release_next_q
+  )) ? release_next_q : rel.horizon;
+
+  // Every waiting cycle but a release is at or before now, which stands in
+  // for an empty place
+  assign waiting_cycle[WAIT_JOB] = seq_job_q ? job_time_q : now_q;
+  assign waiting_cycle[WAIT_LANE] = lane_busy ? lane_time : now_q;
+  assign waiting_cycle[WAIT_RELEASE] = rel.rel_valid ? rel.rel_cycle :
+      ((listed_q != '0) ? release_floor : now_q);
+  assign waiting_cycle[WAIT_EVENT] = event_due ? evq.event_head.due : now_q;
+  assign waiting_cycle[WAIT_OUTCOME] = outcome_due ? outcome_head.due : now_q;
+  assign waiting_cycle[WAIT_COMMAND] = command_due ? command_head.due : now_q;
+  assign waiting_cycle[WAIT_REFILL] = refill_late ? refill_late_due : now_q;
+
+  // Oldest of them, as a tree
+  assign waiting_pair[0] = older(waiting_cycle[WAIT_JOB], waiting_cycle[WAIT_LANE]);
+  assign waiting_pair[1] = older(waiting_cycle[WAIT_RELEASE], waiting_cycle[WAIT_EVENT]);
+  assign waiting_pair[2] = older(waiting_cycle[WAIT_OUTCOME], waiting_cycle[WAIT_COMMAND]);
+  assign front_request = older(
+      older(waiting_pair[0], waiting_pair[1]), older(waiting_pair[2], waiting_cycle[WAIT_REFILL])
+  );
 
   always_comb begin
     job_request = now_q;
@@ -833,12 +882,18 @@ module nmt_sched
   // follows that cycle, which this history gives with the cycle.
   logic [TIME_INC_W-1:0] front_inc;
 
-  nmt_sched_release_time u_past (
+  // The change store matches the one of the release list, so that the changes
+  // held here and those ahead of its list time are counted against one limit.
+  nmt_sched_release_time #(
+      .CHANGES(FRONT_HISTORY)
+  ) u_past (
       .clk          (clk),
       .rst_n        (rst_n),
       .now          (now_q),
       .time_now     (regs.time_now),
       .time_inc     (regs.time_inc),
+      .change_room  (time_inc_room),
+      .horizon      (rel.horizon),
       .front_request(front_request),
       .front_cycle  (front_cycle),
       .front_time   (front_time),
