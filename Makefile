@@ -99,6 +99,7 @@ KNOWN_FAIL := test-top-visibility test-top-reset-traffic-paced test-top-reset-sh
 KNOWN_FAIL += test-top-paced-removed-listed test-top-paced-removed-head test-top-paced-flushed \
               test-top-alarm-new-backlog
 KNOWN_FAIL += test-top-lag-remove test-top-lag-effect test-top-pending-end
+KNOWN_FAIL += test-top-rate-paced-release
 
 # Tests listed for the release bound run with +bound_measure, under which the
 # model prints the misses on a BOUND line instead of failing them. Each must
@@ -109,6 +110,7 @@ KNOWN_BOUND := test-top-reset-traffic-paced test-top-reset-short-release test-to
                test-top-flush test-top-pace-alone test-top-pace-slew test-top-pace-idle \
                test-top-shape-range test-top-release-wrap test-top-pace-random \
                rate-top-paced test-top-defer-paced test-top-pending-twice test-top-move-back
+KNOWN_BOUND += test-top-rate-paced-release
 
 # Listed reason of each other listed test, as a regular expression that
 # every failure line of its runs must match. Each run must also end in its

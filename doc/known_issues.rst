@@ -116,6 +116,7 @@ fails for the reason given here and on nothing else.
        test-top-move-back           4       4     47
        test-top-defer-paced         20      20    41
        test-top-pending-twice       7       7     154
+       test-top-rate-paced-release  3       3     42
        rate-top-paced               1       1     108,685
        ============================ ======= ===== ==============
 
@@ -141,6 +142,13 @@ fails for the reason given here and on nothing else.
      - Fails on the release bound only, like the other pacing tests. A flow
        paced at 10 Gb/s is decided up to 90 cycles past the bound while the
        other tenant of its class is deferred. Its grants match the model.
+   * - test-top-rate-paced-release
+     - Fails on the release bound only, like the other pacing tests. The
+       third frame of flow 200 and both frames of flow 202 come from the
+       release list and are decided up to 42 cycles past the bound. Its
+       grants match the model, and each frame that waits for a rate set in
+       service is decided between its R and the R that the new rate would
+       have given.
    * - test-top-refill-exact, test-top-meet-cycle
      - Fail because their case is never reached. With decisions about 100
        cycles apart, no decision takes a tenant in the exact cycle that its

@@ -766,6 +766,37 @@ test-top-rate-in-service    Unpaced flow 200 of tenant 20 granted 1,724 bytes
                             between the decision and the post-grant event)
 =========================== ====================================================
 
+The tests of a rate set on a flow that was already paced at its grant are
+listed in the following table. Each compares every grant with the model.
+
+============================== ================================================
+Target                         Drives and checks
+============================== ================================================
+test-top-rate-paced-in-service Flow 200 of tenant 20 paced at 0.5 ns a byte and
+                               granted 1,724 bytes, its post-grant event held
+                               600 cycles, and set to 16 ns a byte in service
+                               while flow 201 is backlogged. R advances at the
+                               old rate, so the flow is due at its post-grant
+                               event and its 1,954-byte frame must be granted
+                               within 456 cycles of it. That frame advances R
+                               at 16 ns a byte. The next post-grant event is
+                               held until this R is due, and the 64-byte frame
+                               must then be granted within 456 cycles (fails
+                               unless the rate takes effect between the
+                               decision and the post-grant event and R is past
+                               at that event)
+test-top-rate-paced-release    The same, with the second post-grant event let
+                               go at once, so that the 64-byte frame waits in
+                               the release list and must be decided from
+                               ceil(R) on and before the R that the new rate
+                               would have given the first frame. Flow 202 at
+                               1 ns a byte is then set to 2 ns a byte in
+                               service, with its post-grant event held 400
+                               cycles, and its 1,954-byte frame must be
+                               decided in the same window (fails unless R is
+                               still ahead at its post-grant event)
+============================== ================================================
+
 The starvation tests (test-top-errors, test-top-starvation and
 test-top-alarm-class-change) flood class 0 with 48 tenants of two flows each,
 more than the N_REF / 2 tenants that a decision in every slot needs while the

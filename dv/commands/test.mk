@@ -56,6 +56,7 @@ test-top-alarm-class-change: $(COMMAND_TOP_TB)
 # ----------------------------------------------------------------------------
 COMMAND_TIMING_TESTS := test-top-lag-remove test-top-lag-effect test-top-pending-end \
                         test-top-rate-in-service test-top-rate-in-service-slow
+COMMAND_TIMING_TESTS += test-top-rate-paced-in-service test-top-rate-paced-release
 .PHONY: $(COMMAND_TIMING_TESTS)
 TESTS += $(COMMAND_TIMING_TESTS)
 
@@ -73,3 +74,9 @@ test-top-rate-in-service: $(COMMAND_TOP_TB)
 
 test-top-rate-in-service-slow: $(COMMAND_TOP_TB)
 	$(call top_run,reduced,rate_in_service_slow,rhyolite,395)
+
+test-top-rate-paced-in-service: $(COMMAND_TOP_TB)
+	$(call top_run,reduced,rate_paced_due,sardonyx,396)
+
+test-top-rate-paced-release: $(COMMAND_TOP_TB)
+	$(call top_run,reduced,rate_paced_release,scapolite,397)

@@ -31,6 +31,7 @@ function automatic nmt_test_base nmt_test_create_commands(string name, nmt_tb_en
   nmt_test_lag_effect    lag_effect;
   nmt_test_pending_end   pending_end;
   nmt_test_rate_in_service rate_in_service;
+  nmt_test_rate_paced_service rate_paced;
   case (name)
     "commands": begin
       checks = new(env);
@@ -95,6 +96,14 @@ function automatic nmt_test_base nmt_test_create_commands(string name, nmt_tb_en
     "rate_in_service_slow": begin
       rate_in_service = new(env, name, 32'h0400_0000);
       return rate_in_service;
+    end
+    "rate_paced_due": begin
+      rate_paced = new(env, name, 1'b0, 1'b0);
+      return rate_paced;
+    end
+    "rate_paced_release": begin
+      rate_paced = new(env, name, 1'b1, 1'b1);
+      return rate_paced;
     end
     default: return null;
   endcase
