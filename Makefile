@@ -87,7 +87,7 @@ KNOWN_FAIL := test-top-visibility test-top-reset-traffic-paced test-top-reset-sh
               test-top-release-wrap test-top-pace-random rate-top-paced \
               test-top-defer-paced \
               test-top-refill-exact test-top-meet-cycle test-model-fair-lead \
-              test-top-effect-decision test-top-random-mixed-birch test-top-stress-cmd-lag \
+              test-top-effect-decision test-top-stress-cmd-lag \
               test-top-alarm-passed-over test-top-alarm-alone \
               test-top-one-per-slot test-top-pending-twice test-top-move-back \
               test-top-tenant-cmd-slots test-top-model-slow-engine \
@@ -129,7 +129,6 @@ KNOWN_REASON_test-top-pending-twice       := (event|release) activation in a dec
 KNOWN_REASON_test-top-one-per-slot        := one-slot-(class|spread): [0-9]+ of [0-9]+ slots without a decision, [0-9]+ explained by the counters
 KNOWN_REASON_test-top-tenant-cmd-slots    := [0-9]+ of 48 slots around it without a class-0 decision|[0-9]+ of [0-9]+ commands with class-0 slots lost around them|CNT_COMMAND_SLOTS over [0-9]+ commands: expected 0x0, observed
 KNOWN_REASON_test-top-effect-decision     := KIND_[A-Z]+: no round with a decision in the effect cycle$$
-KNOWN_REASON_test-top-random-mixed-birch  := $(FLUID_REASON)
 KNOWN_REASON_test-top-alarm-passed-over   := $(ALARM_LATE_REASON)
 KNOWN_REASON_test-top-alarm-alone         := $(ALARM_LATE_REASON)
 KNOWN_REASON_test-top-alarm-new-backlog   := $(ALARM_LATE_REASON)

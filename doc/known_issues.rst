@@ -165,21 +165,6 @@ fails for the reason given here and on nothing else.
        cycles after E. Every grant matches the model, and no removed,
        flushed or moved head and no reconfigured tenant is granted against
        its command.
-   * - test-top-random-mixed-birch
-     - Fails. Seed birch of the mixed random traffic breaks the
-       fluid-share bound once (seed amber is test-top-random-mixed, which
-       passes). Flow 2542 of tenant 9 leads its fluid share by 9,316.7 bytes at grant
-       1,436, 100.7 bytes past one maximum frame. Every grant of the run
-       matches the model. No flow of tenant 9 returns
-       from idle or from the release list here. The tenant's sigma is
-       programmed over twelve flows, of which the scenario adds six (weight
-       4.5 of 11.75), so V_t advances at about 38% of the fluid's pace. Two
-       flows of weight 0.5 left with finish tags far ahead of V_t by large
-       frames wait for it while flow 2542, alone eligible after the clamp,
-       takes two large frames in a row. The case is the same property of the
-       programmed sigma_t as the row "Fairness with intermittent queues". The
-       seed passed before decisions waited for the command of their own
-       cycle, which changed the decision cycles of the run.
    * - test-top-one-per-slot
      - Fails, because decisions do not issue at one per slot yet. On the
        model build (the reduced top with the behavioural engine model) the
