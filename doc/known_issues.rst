@@ -105,31 +105,32 @@ fails for the reason given here and on nothing else.
        test-top-pace-alone          24      24    43
        test-top-pace-slew           24      24    55
        test-top-pace-idle           8       8     43
-       test-top-shape-range         106     106   82
-       test-top-release-wrap        54      54    228
-       test-top-pace-random         46      46    221
-       test-top-reset-traffic-paced 2       2     372
+       test-top-shape-range         100     100   125
+       test-top-release-wrap        52      52    228
+       test-top-pace-random         40      40    146
+       test-top-reset-traffic-paced 3       3     372
        test-top-reset-short-release 1       1     42
-       test-top-withdraw            4       4     8
+       test-top-withdraw            4       4     9
        test-top-flush               1       1     43
        test-top-cmd-states          1       1     43
-       test-top-move-back           4       4     47
-       test-top-defer-paced         20      20    41
+       test-top-move-back           4       4     48
+       test-top-defer-paced         24      24    52
        test-top-pending-twice       7       7     154
        test-top-rate-paced-release  3       3     42
-       rate-top-paced               1       1     108,685
+       test-top-release-lag-push    2       2     3,367
+       test-top-release-lag-slew    2       2     458
+       rate-top-paced               1       1     111,789
        ============================ ======= ===== ==============
 
        test-top-pace-slew runs the flow of test-top-pace-alone with TIME_INC
        at 0x44924, the largest increment for which the bound is given. The
        largest lateness under event load is that of rate-top-paced, which
-       offers one event per cycle as the rate target does: 108,685 cycles,
+       offers one event per cycle as the rate target does: 111,789 cycles,
        because the sequencer applies inputs more slowly than they arrive and
        a release waits for the inputs accepted before it. The bound applies
-       to one release in that run, and a run of the same test with a window
-       of 80,000 cycles instead of 20,000 gave the same figure. A tenant
-       shaped at 400 Gb/s reaches about 96 Gb/s at the reset increment in
-       test-top-shape-range, limited by the decision rate.
+       to one release in that run. test-top-release-lag-push and
+       test-top-release-lag-slew are late for the same reason, with bursts
+       of paced new backlogs placed ahead of the release on purpose.
    * - test-top-visibility
      - Fails on one check. An event that starts a new backlog and becomes
        visible in the cycle of a decision or one cycle before it is never
@@ -284,20 +285,12 @@ fails for the reason given here and on nothing else.
        the remove only after the backlogs ahead of it.
    * - test-top-lag-effect
      - Fails, because commands taken in one at a time, each with the command
-       queue empty and every earlier result read, take effect up to 1,239
+       queue empty and every earlier result read, take effect up to 1,534
        cycles later than N_VIS cycles after their doorbells while 160 new
        backlogs of paced flows of a paused class are applied, against
-       specification section 5.1. A command waits for the lagging sequencer
-       before it takes effect. The run then stops on the release time
-       checker (row Release history under a long lag).
-   * - Release history under a long lag
-     - A burst of 40 or more new backlogs of paced flows in a paused class,
-       with commands taken in one at a time, leaves the sequencer more than
-       2,048 cycles behind a job of the burst's first cycles, and the
-       release time checker stops the run (a_job_after_front, "past the
-       history and before the list time"). Seen in test-top-lag-effect and
-       in its runs with the plusarg lag_burst at 40, 80 and 120. Bursts of
-       1 and 20 flows run to the end.
+       specification section 5.1 (18 commands late in make
+       test-top-lag-effect). A command waits for the lagging sequencer
+       before it takes effect.
    * - test-top-pending-end
      - Fails, because a move or an add of a flow whose pending removal has
        ended at its post-grant event still finds the removal pending when it
