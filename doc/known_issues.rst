@@ -22,13 +22,13 @@ fails for the reason given here and on nothing else.
        release jobs run beside it in an event lane of their own
        (nmt_sched_events.sv), dispatched in the same logical order, with jobs
        on one tenant never overlapping, and refills run in nmt_sched_refill.sv.
-       make rate-top measures 0.0341, 0.0339 and 0.0338 grants per slot in
+       make rate-top measures 0.0340, 0.0343 and 0.0338 grants per slot in
        the uniform, one-tenant and weight-dominant variants with a class-0
        tenant re-keyed by a command every 1,000 cycles, and make
        rate-top-paced 0.0300, against one grant per slot. make
        rate-top-model-command and make rate-top-model-nop, the uniform
        variant with the engine model (answers after 16 cycles) in place of
-       the list engines, measure 0.0244 and 0.0256, so the rate is set by
+       the list engines, measure 0.0240 and 0.0252, so the rate is set by
        the scheduler's wait for each answer and not by the engines' issue
        rate. The decision pipeline of architecture section 4.4 is not
        otherwise built: decisions do not overlap.
@@ -42,7 +42,7 @@ fails for the reason given here and on nothing else.
        sequencer's wait for the lane has not been split further. The initial
        burst of 4,096 first events of make rate-top lasts until about cycle
        214,500. Coalesced events do not reach the scheduler: make
-       rate-evt-coalesced, where every later event is coalesced, issues 339
+       rate-evt-coalesced, where every later event is coalesced, issues 346
        grants in its window with evt_ready low in 324 cycles. The real-time paths
        that replace the sequencer are designed in the Normanton-TM Scheduler
        Design and not built. Its section 13 lists what they need from the
@@ -54,8 +54,8 @@ fails for the reason given here and on nothing else.
        driven by the sequencer as the Normanton-TM Scheduler Design, section
        14.4, gives them, counting decision slots rather than held cycles.
        Slots in which the decision before is still in hand are in none of
-       them, so test-top-one-per-slot finds 4,061 of its 9,787 empty
-       slots unexplained. CNT_HAZARD_STALLS counts
+       them, so test-top-one-per-slot finds 3,885 of its 9,792 empty
+       slots unexplained in the class variant. CNT_HAZARD_STALLS counts
        the flow and tenant lists once a cycle and not the release list, whose
        interface has no hazard-stall output, while CNT_BANK_STALLS adds the
        stalls of every engine in a cycle.
@@ -169,11 +169,11 @@ fails for the reason given here and on nothing else.
    * - test-top-one-per-slot
      - Fails, because decisions do not issue at one per slot yet. On the
        model build (the reduced top with the behavioural engine model) the
-       class variant, 64 backlogged tenants in class 0, issues 244 decisions
-       in 10,031 slots (0.0243 per slot) and the spread variant, the same
-       tenants over classes 0 to 3, also 244 (0.0243 per slot, every one of
-       class 0). Of the 9,787 slots of each window without a decision, the
-       counters explain 5,726 and 5,717 (Normanton-TM Scheduler Design,
+       class variant, 64 backlogged tenants in class 0, issues 239 decisions
+       in 10,031 slots (0.0238 per slot) and the spread variant, the same
+       tenants over classes 0 to 3, 241 (0.0240 per slot). Of the 9,792 and
+       9,790 slots of the two windows without a decision, the counters
+       explain 5,907 and 5,892 (Normanton-TM Scheduler Design,
        section 14.4). The rest are slots in which the decision before is
        still in hand.
        Every grant matches the model.

@@ -914,9 +914,9 @@ the sequencer's order does not allow it for either kind of command:
 14.6 Rate
 ---------
 
-make rate-top-model-command measures 0.0244 grants per slot against one grant
-per slot, and make rate-top-model-nop 0.0256. make rate-top measures 0.0341,
-0.0339 and 0.0338 grants per slot in its uniform, one-tenant and
+make rate-top-model-command measures 0.0240 grants per slot against one grant
+per slot, and make rate-top-model-nop 0.0252. make rate-top measures 0.0340,
+0.0343 and 0.0338 grants per slot in its uniform, one-tenant and
 weight-dominant variants. make test-top-one-per-slot still fails, because
 decisions do not overlap and the counters do not explain every slot without
 a decision. The release timing and the

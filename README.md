@@ -86,12 +86,12 @@ slot for the block.
 
 | Figure | Target | Result |
 |---|---|---|
-| Block grants per slot, 4,096 flows over 64 tenants, a class-0 tenant re-keyed every 1,000 cycles | `make rate-top` | 0.0341 uniform, 0.0339 one tenant, 0.0338 dominant, target 1.0 missed |
+| Block grants per slot, 4,096 flows over 64 tenants, a class-0 tenant re-keyed every 1,000 cycles | `make rate-top` | 0.0340 uniform, 0.0343 one tenant, 0.0338 dominant, target 1.0 missed |
 | Block grants per slot, a quarter of the flows paced | `make rate-top-paced` | 0.0300, target 1.0 missed |
-| Block grants per slot, 4,096 flows over 64 tenants, list engines replaced by the engine model, one command per 1,000 cycles | `make rate-top-model-command` | 0.0244, target 1.0 missed |
-| The same with NOPs in place of the commands | `make rate-top-model-nop` | 0.0256, target 1.0 missed |
-| Decisions per slot, 64 backlogged tenants in class 0, or over classes 0 to 3, engine model | `make test-top-one-per-slot` | 0.0243 in both variants, 9,787 of 10,031 slots without a decision, 5,726 and 5,717 of them explained by the counters, target 1.0 missed |
-| Block grants in a window of coalesced events, 64 flows | `make rate-evt-coalesced` | 339 grants, evt_ready low in 324 cycles |
+| Block grants per slot, 4,096 flows over 64 tenants, list engines replaced by the engine model, one command per 1,000 cycles | `make rate-top-model-command` | 0.0240, target 1.0 missed |
+| The same with NOPs in place of the commands | `make rate-top-model-nop` | 0.0252, target 1.0 missed |
+| Decisions per slot, 64 backlogged tenants in class 0, or over classes 0 to 3, engine model | `make test-top-one-per-slot` | 0.0238 and 0.0240, 9,792 and 9,790 of 10,031 slots without a decision, 5,907 and 5,892 of them explained by the counters, target 1.0 missed |
+| Block grants in a window of coalesced events, 64 flows | `make rate-evt-coalesced` | 346 grants, evt_ready low in 324 cycles |
 | List-engine operations per cycle, one parent, mixed weights | `make rate-olist` | 0.166, target 0.5 missed |
 | List-engine operations per cycle, one parent, clamp-heavy | `make rate-olist` | 0.167, target 0.5 missed |
 | List-engine operations per cycle, 64 parents | `make rate-olist` | 0.865, target 1.0 missed |
