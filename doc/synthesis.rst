@@ -150,7 +150,7 @@ Target             Cells     Flip-flops Macros Cell area    Macro area   Worst
                                                                          slack (ps)
 ================== ========= ========== ====== ============ ============ ==========
 synth              14,682    2,363      0      1,977.2      0            710.0
-synth-unit-csr     33,813    4,745      0      4,544.4      0            714.0
+synth-unit-csr     34,684    4,878      0      4,668.5      0            721.0
 synth-unit-shaper  120,545   25,904     32     19,046.3     3,268.6      778.1
 synth-unit-vtime   205,847   22,868     0      25,307.8     0            664.2
 synth-unit-weight  75,173    6,131      64     9,163.2      17,977.3     571.1

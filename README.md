@@ -100,7 +100,7 @@ slot for the block.
 | Line and branch coverage of the RTL, reduced build | `make coverage` | 94.9% of lines, 88.5% of branches, target 90% missed (outside CI) |
 | Reduced flow-list engine after synthesis | `make synth-unit-olist` | Not run on the present engine, target 250,000 cells not measured |
 | Release list without its engine (64 tenants), slow corner after synthesis | `make synth-unit-release` | 174,346 cells, 12,486 flops, +188.6 ps |
-| Register file, slow corner after synthesis | `make synth-unit-csr` | 33,813 cells, +714.0 ps |
+| Register file, slow corner after synthesis | `make synth-unit-csr` | 34,684 cells, +721.0 ps |
 | Tag unit (64 tenants, two ports), slow corner after synthesis | `make synth-unit-vtime` | 205,847 cells, 22,868 flops, +664.2 ps (the unit now has three ports and has not been synthesized since) |
 | Shaper unit (64 tenants, two ports), slow corner after synthesis | `make synth-unit-shaper` | 120,545 cells, 25,904 flops, 32 RAM macros, +778.1 ps |
 | Ready weight unit (4,096 flows, 64 tenants), slow corner after synthesis | `make synth-unit-weight` | 75,173 cells, 6,131 flops, 64 RAM macros, +571.1 ps |
