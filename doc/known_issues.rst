@@ -348,6 +348,16 @@ fails for the reason given here and on nothing else.
        for as long as the sequencer lags. The lag itself is bounded only by
        the 2^24 cycles that an assertion allows. The real-time paths of the
        Normanton-TM Scheduler Design keep no lag.
+
+       While the release list holds an entry, its list time is held at the
+       next release not yet taken, so it gains at most N_REL + 1 cycles per
+       round trip through the release list, and a lagging sequencer may take
+       longer to catch up than before. The count of entries in the list that
+       sets this hold is kept by the scheduler from pushes and releases, and
+       no assertion compares it with the release list. The testbench's
+       AXI4-Lite master gives up on a response after 2,000 cycles, so a test
+       that writes TIME_INC while the sequencer lags by more than that fails
+       on the master's limit.
    * - Command unit file size
      - nmt_sched_cmd.sv holds about 700 lines of logic after the flush walk
        was split off (nmt_sched_cmd_flush.sv), and nmt_ctl.sv about 910
