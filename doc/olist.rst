@@ -564,9 +564,10 @@ stages A, H, D, E, P, R, X and W, each with its own valid and hold. Stage L
 of section 6.1 is merged into R, where the rows read in the last P cycle
 are compared straight from the RAM output and the rows read before them
 from the row buffer. Operations on different parents overlap in every
-stage. Operations on one parent overlap from A to H, but only one of them
-is in the stages D to W at a time, except that the next one enters D in the
-last W cycle of the one ahead.
+stage. Operations on one parent overlap in every stage only while the
+parent holds a single sublist that none of them can fill or empty (section
+7.2). Otherwise only one of them is in the stages D to W at a time, except
+that the next one enters D in the last W cycle of the one ahead.
 
 The descriptor of a parent with operations in flight stays in a held entry
 (section 6.2). A request on a parent that is not held takes a free entry and
@@ -577,13 +578,16 @@ back to the descriptor RAM and freed in the cycle after its last operation
 leaves W, unless a request on the same parent joins it in that cycle.
 
 A request marks its parent busy from A until it enters X. A request on a
-busy parent is accepted into one parking register, so that requests on
-other parents behind it are accepted, and it starts when the mark clears. A
+busy parent starts at once when it may overlap (section 7.2) and no request
+on the parent started in the cycle before. Otherwise it is accepted into
+one parking register, so that requests on other parents behind it are
+accepted, and it starts when the mark clears or when it may overlap. A
 later request on the parked request's parent, or any request while the
 register is taken and the request cannot start, waits at the port. An
-operation leaves H for D when no older operation of its parent is in D to
-W, or when the only one is in its last W cycle and needs no repair, and no
-repair is waiting. W updates the held entry at the end of that cycle, so D
+operation that may overlap leaves H for D at once. Any other operation
+leaves H when no older operation of its parent is in D to W, or when the
+only one is in its last W cycle and needs no repair, and no repair is
+waiting. W updates the held entry at the end of that cycle, so D
 reads an entry holding every change made before it, and every row that the
 operation reads from the RAM in P has been written. The location read of A
 is completed in A and H with the location writes made since, up to the
@@ -593,6 +597,38 @@ the last W cycle of the operation ahead without A seeing it, so that
 ``dec_ready`` does not depend on the W update, and H then stays empty for
 one cycle. Each cycle in which a request waits at the port, in the parking
 register or in H raises ``perf_hazard_stall``.
+
+7.1.1 Overlap on one parent
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Each held entry counts the entries that its operations from A to W push
+and the entries that they may remove (one for DEQ, DEQ_HEAD and EXTRACT,
+one more for the EXTRACT option), together with a mark that every one of
+them was admitted as overlapping. A request may overlap when the mark is
+set or no operation of the parent is in flight, the held descriptor has one
+sublist with count c, and, counting the request itself,
+
+* c plus the pushes is at most ``ENTRIES``, and
+* c plus the pushes exceeds the possible removals.
+
+A push then always lands, because the list is far below ``MAX_CHILDREN``,
+so no operation in flight can split, free or borrow, and every slot number
+of the stale descriptor that D and E read stays valid. Each of these
+operations takes slot 0 as its only lane. An EXTRACT that overlaps takes
+slot 0 whatever its location read gave, because the id may have been pushed
+by an operation ahead of it whose location write is still to come. An
+operation that waited in H sets the mark from the exact descriptor when it
+leaves H, so a stream on the parent can start overlapping again.
+
+Rows of the operation in W are forwarded by pointer. They replace the rows
+that the younger operations hold in the row buffer in every W cycle, they
+replace a row landing from the RAM, and so does a write of the cycle in
+which the landing row was read. The count of a lane comes from W when its
+row does, and from the held descriptor otherwise. An operation in R whose
+parent has an operation in X waits one cycle, so that it compares the rows
+of that operation from the W registers. W computes the list count from the
+held descriptor and the entries the operation inserted and removed, so the
+count that the operation read in P is used only for the FULL test.
 
 Nothing is sent back to an earlier stage and nothing makes a second pass,
 so ``perf_replay`` is never raised. An idle engine accepts a request in the
@@ -660,10 +696,12 @@ Mechanism                          Present RTL
 Stage-by-stage valid and hold      Built. Waits happen only at the port, in
 (6.1, 6.8)                         H, in P and in W, and every one is
                                    counted.
-Same-parent operations one slot    Not built. An operation on a parent
-apart (6.1)                        enters D in the last W cycle of the one
-                                   ahead of it, six cycles after that one
-                                   entered D.
+Same-parent operations one slot    Partly built. Operations on a parent
+apart (6.1)                        with one sublist that none of them can
+                                   fill or empty start one slot apart
+                                   (7.1.1). Any other operation enters D in
+                                   the last W cycle of the one ahead of it,
+                                   six cycles after that one entered D.
 Row encode and edit in one stage   Built.
 by masks (6.1)
 Held descriptors (6.2)             Partly built. The operations of one
@@ -671,17 +709,20 @@ Held descriptors (6.2)             Partly built. The operations of one
                                    by default), which each one updates by
                                    slot at the end of W. There are no dirty
                                    marks or kept minimums.
-Dirty sublists, distance table,    Not built, and not needed while no
-write buffer (6.3)                 operation of a parent reads a sublist
-                                   before the one ahead has written it.
+Dirty sublists, distance table,    Partly built. Rows of W are forwarded
+write buffer (6.3)                 by pointer and the writes of the last
+                                   cycle are kept for rows landing from the
+                                   RAM (7.1.1). There are no dirty marks, so
+                                   only the one-sublist case overlaps.
 Compare lanes and the pick in      Built, with six lanes. ``LANES`` is a
 chain order (6.3)                  fixed value of six, not a parameter.
 Fix-up operations (6.3)            Built as the repairs of 7.1, for every
                                    borrow.
-Moved ids for EXTRACT (6.4)        Not needed. An EXTRACT takes the
-                                   location writes of the operations ahead
-                                   of it from the write port while it
-                                   waits in A and H.
+Moved ids for EXTRACT (6.4)        Not built. An EXTRACT that waits takes
+                                   the location writes of the operations
+                                   ahead of it from the write port in A and
+                                   H, and one that overlaps takes the only
+                                   sublist as its lane.
 PUSH_DEQ and the EXTRACT option in Built.
 one pass (4.2, 6.4)
 Freed-sublist hold (6.5)           Not needed. A sublist is freed in W
@@ -711,15 +752,23 @@ stream.
 Stream              Target Rate  perf_hazard_stall perf_bank_stall perf_replay
 =================== ====== ===== ================= =============== ===========
 One parent, mixed   0.5    0.166 40,325            61              0
-One parent, clamp   0.5    0.167 39,994            0               0
-64 parents          1.0    0.865 2,375             0               0
-One parent, options 0.5    0.111 63,945            4,730           0
+One parent, clamp   0.5    0.500 7,998             0               0
+64 parents          1.0    0.982 144               0               0
+One parent, options 0.5    0.111 63,880            4,361           0
 =================== ====== ===== ================= =============== ===========
 
-On one parent the rate is set by the six cycles from the D stage of one
-operation to the D stage of the next (the stages D to W), and by the
-repairs. The hazard waits are the
-cycles in which a request waits for its busy parent or in H. The bank waits
-come from operations whose rows share a bank, in P for the reads and in W
-for the writes. Over 64 parents a second request that meets a busy parent
-while the parking register is taken holds the port.
+The clamp stream keeps its parent in one sublist, so its operations
+overlap (section 7.1.1) and a request waits only in the cycle after the
+acceptance of the one ahead. The mixed and options streams spread their
+parent over several sublists. There the rate is set by the six cycles from
+the D stage of one operation to the D stage of the next (the stages D to
+W), and by the repairs. The hazard waits are the cycles in which a request
+waits for its busy parent or in H. The bank waits come from operations
+whose rows share a bank, in P for the reads and in W for the writes. Over
+64 parents a second request that meets a busy parent while the parking
+register is taken holds the port.
+
+Note that test-olist-slot-stream and test-olist-narrow-slot-stream still
+fail. A push is admitted to overlap only when the sublist cannot fill even
+if no removal ahead of it happens, so a stream near ``ENTRIES`` entries (and
+every stream at ``ENTRIES`` = 4) still waits for the operations ahead.

@@ -299,6 +299,10 @@ module nmt_olist_chk
         total = totals_q[index];
       end
     end
+    // An operation one slot behind answers in the cycle the one ahead ends.
+    if (finish_en && finish_parent == parent) begin
+      total = finish_total;
+    end
     return total;
   endfunction
 

@@ -93,8 +93,8 @@ module nmt_olist
 
   logic                       h_ready;
   logic        [    HELD-1:0] held_used_q;
-  logic        [PARENT_W-1:0] held_parent_q  [HELD];
-  logic        [FLIGHT_W-1:0] held_count_q   [HELD];
+  logic        [PARENT_W-1:0] held_parent_q   [HELD];
+  logic        [FLIGHT_W-1:0] held_count_q    [HELD];
   logic                       held_any_free;
   held_index_t                held_free;
   logic        [ PARENTS-1:0] busy_q;
@@ -129,6 +129,13 @@ module nmt_olist
   request_t                   x_req;
   logic                       x_enter;
   logic        [PARENT_W-1:0] x_enter_parent;
+  w_record_t                  w_rec;
+  logic                       pick_overlap;
+  logic                       side_overlap;
+  logic                       pick_recent;
+  logic                       side_recent;
+  logic                       issued_q;
+  logic        [PARENT_W-1:0] issued_parent_q;
 
   always_comb begin
     held_any_free = 1'b0;
@@ -175,13 +182,20 @@ module nmt_olist
     end
   end
 
+  // A request on a busy parent starts at once when it may overlap the
+  // operations ahead of it, one cycle after the last start on the parent at
+  // the earliest.
+  assign pick_recent = issued_q && issued_parent_q == pick_parent;
+  assign side_recent = issued_q && issued_parent_q == side_req_q.parent;
+
   // The parked request goes first. A request that cannot start is parked in
   // one register, so that requests on other parents behind it are accepted.
   // A later request on the parked request's parent waits at the port, which
   // keeps the order of requests on every parent.
-  assign side_issue = init_done_q && side_valid_q && !side_busy && h_ready &&
-      (held_any_free || side_join);
-  assign direct_ok = h_ready && (held_any_free || pick_join) && !side_issue && !pick_busy &&
+  assign side_issue = init_done_q && side_valid_q && (!side_busy || (side_overlap && !side_recent)) &&
+      h_ready && (held_any_free || side_join);
+  assign direct_ok = h_ready && (held_any_free || pick_join) && !side_issue &&
+      (!pick_busy || (pick_overlap && !pick_recent)) &&
       !(side_valid_q && side_req_q.parent == pick_parent);
   assign park_ok = !side_valid_q;
   assign port_enable = init_done_q && rst_n && (direct_ok || park_ok);
@@ -204,6 +218,18 @@ module nmt_olist
   assign park    = accept && !direct_ok;
   assign a_valid = direct || side_issue;
   assign a_join  = side_issue ? side_join : pick_join;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      issued_q <= 1'b0;
+    end else begin
+      issued_q <= a_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    issued_parent_q <= a_req.parent;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -260,6 +286,7 @@ module nmt_olist
     end
     a_req.fresh     = !a_join;
     a_req.loc_known = loc_known || loc_snoop;
+    a_req.overlap   = side_issue ? side_overlap : pick_overlap;
   end
   // --------------------------------------------------------------------------
   // Location table and pushed-id bits
@@ -406,15 +433,17 @@ module nmt_olist
   // does not wait on the W update.
   logic h_go_early;
   logic h_go_last;
+  logic h_go_overlap;
 
   assign h_go_early = held_active_q[h_req_q.held] == '0 &&
       !(wb_valid && wb_repair && wb_held == h_req_q.held) && !repair_valid;
   assign h_go_last = held_active_q[h_req_q.held] == FLIGHT_W'(1) && last_valid &&
       last_held == h_req_q.held && !last_repair &&
       !(wb_valid && wb_repair && wb_held == h_req_q.held) && !repair_valid;
-  assign h_go = h_go_early || h_go_last;
+  assign h_go_overlap = h_req_q.overlap && !repair_valid;
+  assign h_go = h_go_early || h_go_last || h_go_overlap;
   assign h_leave = h_valid_q && h_go && d_ready;
-  assign h_ready = !h_valid_q || (h_go_early && d_ready);
+  assign h_ready = !h_valid_q || ((h_go_early || h_go_overlap) && d_ready);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -514,6 +543,108 @@ module nmt_olist
   end
 
   // --------------------------------------------------------------------------
+  // Overlap of operations on one parent
+  // --------------------------------------------------------------------------
+  // An operation overlaps those ahead of it on its parent when the parent
+  // holds one sublist that none of them can fill or empty. Their summaries
+  // then change only in that sublist's count and minimums, and each of them
+  // takes that sublist as its only lane. Each held entry counts the entries
+  // that its operations from A to W push and may remove, and records whether
+  // all of them can neither fill nor empty the sublist. An operation that
+  // waited in H sets that mark from the exact count when it leaves.
+  localparam int unsigned MOVES_W = FLIGHT_W + 2;
+
+  logic                held_safe_q   [HELD];
+  logic  [MOVES_W-1:0] held_pushes_q [HELD];
+  logic  [MOVES_W-1:0] held_removes_q[HELD];
+  desc_t               h_desc;
+  logic                h_safe;
+
+  // Only the kind and the option of a request count here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [MOVES_W-1:0] pushes_of(input request_t req);
+    return MOVES_W'(req.kind == KIND_PUSH || req.kind == KIND_PUSH_DEQ);
+  endfunction
+
+  function automatic logic [MOVES_W-1:0] removes_of(input request_t req);
+    logic decision;
+    logic removal;
+    decision = req.kind == KIND_DEQ || req.kind == KIND_PUSH_DEQ;
+    removal  = decision || req.kind == KIND_EXTRACT || req.kind == KIND_DEQ_HEAD;
+    return MOVES_W'(removal) + MOVES_W'(decision && req.ext_valid);
+  endfunction
+
+  // A push of an operation so admitted always lands, because the list is
+  // far from full. A removal may not happen.
+  function automatic logic fits(input desc_t desc, input logic [MOVES_W-1:0] pushes,
+                                input logic [MOVES_W-1:0] removes);
+    logic [MOVES_W-1:0] count;
+    count = MOVES_W'(desc.slot[0].count);
+    return desc.used == USED_W'(1) && count + pushes <= MOVES_W'(ENTRIES) &&
+        count + pushes >= removes + MOVES_W'(1);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic overlap_ok(input held_index_t held, input request_t req);
+    logic safe;
+    safe = held_count_q[held] == '0 || held_safe_q[held];
+    return safe && fits(
+        held_rows_q[held],
+        held_pushes_q[held] + pushes_of(
+            req
+        ),
+        held_removes_q[held] + removes_of(
+            req)
+    );
+  endfunction
+
+  assign pick_overlap = pick_join && overlap_ok(pick_held, port_req);
+  assign side_overlap = side_join && overlap_ok(side_held, side_req_q);
+
+  always_comb begin
+    if (h_fresh_q && h_req_q.fresh) begin
+      h_desc = desc_rd_data;
+    end else if (!h_go_early) begin
+      h_desc = last_desc;
+    end else begin
+      h_desc = held_rows_q[h_req_q.held];
+    end
+  end
+
+  assign h_safe = fits(h_desc, pushes_of(h_req_q), removes_of(h_req_q));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int unsigned index = 0; index < HELD; index++) begin
+        held_safe_q[index]    <= 1'b0;
+        held_pushes_q[index]  <= '0;
+        held_removes_q[index] <= '0;
+      end
+    end else begin
+      if (h_leave && !h_req_q.overlap) begin
+        held_safe_q[h_req_q.held] <= h_safe;
+      end
+      if (a_valid) begin
+        held_safe_q[a_req.held] <= a_req.overlap;
+      end
+      for (int unsigned index = 0; index < HELD; index++) begin
+        held_pushes_q[index] <= held_pushes_q[index] +
+            ((a_valid && a_req.held == HELD_W'(index)) ? pushes_of(
+            a_req
+        ) : '0) - ((last_valid && last_held == HELD_W'(index)) ? pushes_of(
+            w_rec.req
+        ) : '0);
+        held_removes_q[index] <= held_removes_q[index] +
+            ((a_valid && a_req.held == HELD_W'(index)) ? removes_of(
+            a_req
+        ) : '0) - ((last_valid && last_held == HELD_W'(index)) ? removes_of(
+            w_rec.req
+        ) : '0);
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Busy parents and repairs
   // --------------------------------------------------------------------------
   // A request marks its parent busy until it enters X, so the next request
@@ -598,6 +729,10 @@ module nmt_olist
   logic        [     BANKS-1:0]              bank_wr_en;
   logic        [ROW_ADDR_W-1:0]              bank_wr_addr     [  BANKS];
   row_t                                      bank_wr_data     [  BANKS];
+  logic        [     ITEMS-1:0]              fwd_valid;
+  ptr_t                                      fwd_ptr          [  ITEMS];
+  row_t                                      fwd_row          [  ITEMS];
+  count_t                                    fwd_count        [  ITEMS];
   logic                                      reserve_take;
   logic                                      reserve_release;
   logic        [     COUNT_W:0]              reserved_q;
@@ -654,6 +789,13 @@ module nmt_olist
       .bank_rd_en        (bank_rd_en),
       .bank_rd_addr      (bank_rd_addr),
       .bank_rd_data      (bank_rd_data),
+      .bank_wr_en        (bank_wr_en),
+      .bank_wr_addr      (bank_wr_addr),
+      .bank_wr_data      (bank_wr_data),
+      .fwd_valid         (fwd_valid),
+      .fwd_ptr           (fwd_ptr),
+      .fwd_row           (fwd_row),
+      .fwd_count         (fwd_count),
       .row_buffer        (row_buffer),
       .enter             (x_enter),
       .enter_parent      (x_enter_parent),
@@ -677,11 +819,10 @@ module nmt_olist
   // --------------------------------------------------------------------------
   // Stage X: pick, structure and row edits
   // --------------------------------------------------------------------------
-  logic      w_ready;
-  logic      w_valid;
-  w_record_t w_rec;
-  row_t      w_rows    [LANES];
-  row_t      w_new_row;
+  logic w_ready;
+  logic w_valid;
+  row_t w_rows    [LANES];
+  row_t w_new_row;
 
   nmt_olist_pick #(
       .PARENTS  (PARENTS),
@@ -754,6 +895,10 @@ module nmt_olist
       .bank_wr_addr  (bank_wr_addr),
       .bank_wr_data  (bank_wr_data),
       .bank_wait     (write_bank_wait),
+      .fwd_valid     (fwd_valid),
+      .fwd_ptr       (fwd_ptr),
+      .fwd_row       (fwd_row),
+      .fwd_count     (fwd_count),
       .loc_wr_en     (loc_wr_en),
       .loc_wr_addr   (loc_wr_addr),
       .loc_wr_data   (loc_wr_data),

@@ -31,6 +31,13 @@ module nmt_olist_lanes
     bank_rd_en,
     bank_rd_addr,
     bank_rd_data,
+    bank_wr_en,
+    bank_wr_addr,
+    bank_wr_data,
+    fwd_valid,
+    fwd_ptr,
+    fwd_row,
+    fwd_count,
     row_buffer,
     enter,
     enter_parent,
@@ -76,6 +83,15 @@ module nmt_olist_lanes
   output logic [ROW_ADDR_W-1:0] bank_rd_addr[BANKS];
   input row_t bank_rd_data[BANKS];
   output row_t row_buffer[BUFFERS][LANES];
+
+  // Row writes of stage W
+  input logic [BANKS-1:0] bank_wr_en;
+  input logic [ROW_ADDR_W-1:0] bank_wr_addr[BANKS];
+  input row_t bank_wr_data[BANKS];
+  input logic [ITEMS-1:0] fwd_valid;
+  input ptr_t fwd_ptr[ITEMS];
+  input row_t fwd_row[ITEMS];
+  input count_t fwd_count[ITEMS];
 
   // Stage R to X
   output logic enter;
@@ -310,34 +326,95 @@ module nmt_olist_lanes
   // --------------------------------------------------------------------------
   // Stage R: rows land in the operation's buffer entry
   // --------------------------------------------------------------------------
-  logic        [   BANKS-1:0] land_valid_q;
-  logic        [BUFFER_W-1:0] land_buffer_q[BANKS];
-  lane_index_t                land_lane_q  [BANKS];
+  // A row read in the cycle of a write to it returns the old contents, and
+  // the operation in W may not have written every row yet. Landing rows
+  // therefore take the last cycle's writes and the rows of the operation in
+  // W, and rows already buffered take the rows of W in every cycle.
+  logic        [     BANKS-1:0] land_valid_q;
+  logic        [  BUFFER_W-1:0] land_buffer_q [  BANKS];
+  lane_index_t                  land_lane_q   [  BANKS];
+  ptr_t                         land_ptr_q    [  BANKS];
+  logic        [     BANKS-1:0] written_q;
+  logic        [ROW_ADDR_W-1:0] written_addr_q[  BANKS];
+  row_t                         written_row_q [  BANKS];
+  row_t                         land_rows     [  BANKS];
+  ptr_t                         buffer_ptr    [BUFFERS] [LANES];
+
+  function automatic logic fwd_hit(input ptr_t ptr, output row_t row, output count_t count);
+    logic hit;
+    hit   = 1'b0;
+    row   = '0;
+    count = '0;
+    for (int unsigned item = 0; item < ITEMS; item++) begin
+      if (fwd_valid[item] && fwd_ptr[item] == ptr) begin
+        hit   = 1'b1;
+        row   = fwd_row[item];
+        count = fwd_count[item];
+      end
+    end
+    return hit;
+  endfunction
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       land_valid_q <= '0;
+      written_q    <= '0;
     end else begin
       land_valid_q <= bank_rd_en;
+      written_q    <= bank_wr_en;
     end
   end
 
   always_ff @(posedge clk) begin
     for (int unsigned bank = 0; bank < BANKS; bank++) begin
-      land_buffer_q[bank] <= p_buffer_q;
-      land_lane_q[bank]   <= '0;
+      land_buffer_q[bank]  <= p_buffer_q;
+      land_lane_q[bank]    <= '0;
+      land_ptr_q[bank]     <= '0;
+      written_addr_q[bank] <= bank_wr_addr[bank];
+      written_row_q[bank]  <= bank_wr_data[bank];
       for (int unsigned lane = 0; lane < LANES; lane++) begin
         if (issue_bank_lane[bank][lane]) begin
           land_lane_q[bank] <= LANE_W'(lane);
+          land_ptr_q[bank]  <= lanes[lane].ptr;
         end
       end
     end
   end
 
+  // A landing row takes its count in R, so the forwarded count is dropped.
+  always_comb begin
+    row_t   row;
+    /* verilator lint_off UNUSEDSIGNAL */
+    count_t count;
+    /* verilator lint_on UNUSEDSIGNAL */
+    for (int unsigned bank = 0; bank < BANKS; bank++) begin
+      land_rows[bank] = bank_rd_data[bank];
+      if (written_q[bank] && written_addr_q[bank] == ROW_ADDR_W'(land_ptr_q[bank] >> BANK_W)) begin
+        land_rows[bank] = written_row_q[bank];
+      end
+      if (fwd_hit(land_ptr_q[bank], row, count)) begin
+        land_rows[bank] = row;
+      end
+    end
+  end
+
+  // Rows of W first, landing rows after them
   always_ff @(posedge clk) begin
+    row_t   row;
+    /* verilator lint_off UNUSEDSIGNAL */
+    count_t count;
+    /* verilator lint_on UNUSEDSIGNAL */
+    for (int unsigned buffer = 0; buffer < BUFFERS; buffer++) begin
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        if (fwd_hit(buffer_ptr[buffer][lane], row, count)) begin
+          row_buffer[buffer][lane] <= row;
+        end
+      end
+    end
     for (int unsigned bank = 0; bank < BANKS; bank++) begin
       if (land_valid_q[bank]) begin
-        row_buffer[land_buffer_q[bank]][land_lane_q[bank]] <= bank_rd_data[bank];
+        row_buffer[land_buffer_q[bank]][land_lane_q[bank]] <= land_rows[bank];
+        buffer_ptr[land_buffer_q[bank]][land_lane_q[bank]] <= land_ptr_q[bank];
       end
     end
   end
@@ -351,7 +428,14 @@ module nmt_olist_lanes
   slot_index_t                r_push_slot_q;
   logic                       x_valid_q;
 
-  assign r_ready = !r_valid_q || !x_valid_q || out_ready;
+  // An operation compares only once the one ahead of it on its parent has
+  // left X, so that its edited rows are in the W registers.
+  logic                       r_block;
+  logic                       x_take;
+
+  assign r_block = x_valid_q && out_req.held == r_req_q.held;
+  assign x_take  = r_valid_q && !r_block && (out_ready || !x_valid_q);
+  assign r_ready = !r_valid_q || x_take;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -378,24 +462,42 @@ module nmt_olist_lanes
   // --------------------------------------------------------------------------
   // A row read in the last P cycle is compared straight from the RAM, and
   // the rows read before it from the buffer entry.
-  row_t                          lane_rows      [LANES];
-  logic [LANES-1:0][ENTRIES-1:0] filled;
-  logic [LANES-1:0][ENTRIES-1:0] rank_after;
-  logic [LANES-1:0][ENTRIES-1:0] eligible;
-  logic [LANES-1:0][ENTRIES-1:0] id_match;
-  logic [LANES-1:0][ENTRIES-1:0] bound_before;
-  key_t [LANES-1:0]              lane_min;
-  logic [LANES-1:0]              lane_min_valid;
+  row_t                            lane_rows      [LANES];
+  logic   [LANES-1:0][ENTRIES-1:0] filled;
+  logic   [LANES-1:0][ENTRIES-1:0] rank_after;
+  logic   [LANES-1:0][ENTRIES-1:0] eligible;
+  logic   [LANES-1:0][ENTRIES-1:0] id_match;
+  logic   [LANES-1:0][ENTRIES-1:0] bound_before;
+  key_t   [LANES-1:0]              lane_min;
+  logic   [LANES-1:0]              lane_min_valid;
+
+  // Counts come from the held entry, or from W with its rows.
+  /* verilator lint_off UNUSEDSIGNAL */
+  desc_t                           r_desc;
+  /* verilator lint_on UNUSEDSIGNAL */
+  count_t [LANES-1:0]              lane_count;
+  lane_t  [LANES-1:0]              exact_lanes;
+
+  assign r_desc = held_rows[r_req_q.held];
 
   always_comb begin
+    row_t   row;
+    count_t count;
     for (int unsigned lane = 0; lane < LANES; lane++) begin
-      lane_rows[lane] = row_buffer[r_buffer_q][lane];
+      lane_rows[lane]  = row_buffer[r_buffer_q][lane];
+      lane_count[lane] = r_lanes_q[lane].valid ? r_desc.slot[r_lanes_q[lane].slot].count : '0;
       for (int unsigned bank = 0; bank < BANKS; bank++) begin
         if (land_valid_q[bank] && land_buffer_q[bank] == r_buffer_q &&
             land_lane_q[bank] == LANE_W'(lane)) begin
-          lane_rows[lane] = bank_rd_data[bank];
+          lane_rows[lane] = land_rows[bank];
         end
       end
+      if (r_lanes_q[lane].valid && fwd_hit(r_lanes_q[lane].ptr, row, count)) begin
+        lane_rows[lane]  = row;
+        lane_count[lane] = count;
+      end
+      exact_lanes[lane]       = r_lanes_q[lane];
+      exact_lanes[lane].count = lane_count[lane];
     end
   end
 
@@ -404,7 +506,7 @@ module nmt_olist_lanes
         .ENTRIES(ENTRIES)
     ) u_compare (
         .row         (lane_rows[lane]),
-        .count       (r_lanes_q[lane].valid ? r_lanes_q[lane].count : '0),
+        .count       (lane_count[lane]),
         .rank        (r_req_q.entry.rank),
         .key         (r_req_q.key),
         .ext_id      (r_req_q.ext_id),
@@ -436,21 +538,21 @@ module nmt_olist_lanes
   // Stage X inputs
   // --------------------------------------------------------------------------
   assign out_valid    = x_valid_q;
-  assign enter        = r_valid_q && (out_ready || !x_valid_q) && r_req_q.kind != KIND_REPAIR;
+  assign enter        = x_take && r_req_q.kind != KIND_REPAIR;
   assign enter_parent = r_req_q.parent;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       x_valid_q <= 1'b0;
     end else if (out_ready || !x_valid_q) begin
-      x_valid_q <= r_valid_q;
+      x_valid_q <= x_take;
     end
   end
 
   always_ff @(posedge clk) begin
-    if ((out_ready || !x_valid_q) && r_valid_q) begin
+    if (x_take) begin
       out_req            <= r_req_q;
-      out_lanes          <= r_lanes_q;
+      out_lanes          <= exact_lanes;
       out_buffer         <= r_buffer_q;
       out_filled         <= filled;
       out_rank_after     <= rank_after;

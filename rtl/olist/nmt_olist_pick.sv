@@ -536,9 +536,8 @@ module nmt_olist_pick
   // --------------------------------------------------------------------------
   // Head before the operation
   // --------------------------------------------------------------------------
-  logic                          head_check;
-  olist_entry_t [    HEAD_N-1:0] old_head;
-  logic         [HEAD_CNT_W-1:0] old_head_count;
+  logic                      head_check;
+  olist_entry_t [HEAD_N-1:0] old_head;
 
   always_comb begin
     row_t   first_row;
@@ -564,11 +563,6 @@ module nmt_olist_pick
       end else begin
         old_head[index] = second_row[IDX_W'(CNT_W'(index)-first_count)];
       end
-    end
-    if (in_total < TOTAL_W'(HEAD_N)) begin
-      old_head_count = HEAD_CNT_W'(in_total);
-    end else begin
-      old_head_count = HEAD_CNT_W'(HEAD_N);
     end
   end
 
@@ -601,11 +595,10 @@ module nmt_olist_pick
     rec.bound_won = bound_won;
     rec.ext_status = ext_status;
     rec.ext_entry = ext_entry;
-    rec.total          = in_total - TOTAL_W'(ext_found) - TOTAL_W'(take_winner) -
-        TOTAL_W'(head_removal) + TOTAL_W'(inserting);
+    rec.inserted = inserting;
+    rec.removed = 2'(ext_found) + 2'(take_winner) + 2'(head_removal);
     rec.head_check = head_check && !repair;
     rec.old_head = old_head;
-    rec.old_head_count = old_head_count;
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       rec.lane_count[lane] = edited_count[lane];
       rec.lane_freed[lane] = changed[lane] && edited_count[lane] == '0;

@@ -97,6 +97,11 @@ module nmt_olist_summary
       rank_le[slot]    = slot_valid[slot] && key_le(d_desc.slot[slot].min_rank, d_req_q.entry.rank);
       eligible[slot]   = slot_valid[slot] && key_le(d_desc.slot[slot].min_key, d_req_q.key);
       located[slot]    = slot_valid[slot] && d_req_q.loc_known && d_desc.slot[slot].ptr == d_loc_q;
+      // An overlapped operation may extract an id that the one ahead has
+      // just pushed, before its location write. Its parent has one sublist.
+      if (d_req_q.overlap) begin
+        located[slot] = slot == 0 && slot_valid[slot];
+      end
     end
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
       if (slot + 1 < SLOTS) begin

@@ -35,6 +35,9 @@ localparam int unsigned LANE_W = $clog2(LANES);
 localparam int unsigned BUFFERS = 4;
 localparam int unsigned BUFFER_W = $clog2(BUFFERS);
 
+// Rows that the operation in W writes: its lanes and a new sublist
+localparam int unsigned ITEMS = LANES + 1;
+
 // Stages from A to W, for the outstanding-request bound of the checker
 localparam int unsigned STAGES = 8;
 
@@ -100,6 +103,7 @@ typedef struct packed {
   entry_id_t           ext_id;
   logic                loc_known;
   logic                reserved;
+  logic                overlap;
 } request_t;
 
 // Summary results of D and E
@@ -145,12 +149,12 @@ typedef struct packed {
   logic                      bound_won;
   olist_status_e             ext_status;
   olist_entry_t              ext_entry;
-  logic [TOTAL_W-1:0]        total;
+  logic                      inserted;
+  logic [1:0]                removed;
   logic [1:0]                loc_valid;
   entry_id_t [1:0]           loc_id;
   ptr_t [1:0]                loc_ptr;
   logic                      head_check;
-  logic [HEAD_CNT_W-1:0]     old_head_count;
   olist_entry_t [HEAD_N-1:0] old_head;
 } w_record_t;
 /* verilator lint_on UNUSEDPARAM */

@@ -29,6 +29,10 @@ module nmt_olist_write
     bank_wr_addr,
     bank_wr_data,
     bank_wait,
+    fwd_valid,
+    fwd_ptr,
+    fwd_row,
+    fwd_count,
     loc_wr_en,
     loc_wr_addr,
     loc_wr_data,
@@ -75,6 +79,13 @@ module nmt_olist_write
   output logic [ROW_ADDR_W-1:0] bank_wr_addr[BANKS];
   output row_t bank_wr_data[BANKS];
   output logic bank_wait;
+
+  // Rows of the operation, written or still to be written
+  output logic [ITEMS-1:0] fwd_valid;
+  output ptr_t fwd_ptr[ITEMS];
+  output row_t fwd_row[ITEMS];
+  output count_t fwd_count[ITEMS];
+
   output logic loc_wr_en;
   output logic [LOC_ADDR_W-1:0] loc_wr_addr;
   output ptr_t loc_wr_data;
@@ -104,8 +115,6 @@ module nmt_olist_write
   output logic [HEAD_CNT_W-1:0] head_count;
   output olist_entry_t head_entry[HEAD_N];
 
-  localparam int unsigned ITEMS = LANES + 1;
-
   w_record_t rec;
 
   assign rec = in_rec;
@@ -130,6 +139,15 @@ module nmt_olist_write
     row_need[LANES] = in_valid && rec.new_valid;
     item_ptr[LANES] = rec.new_ptr;
     item_row[LANES] = in_new_row;
+  end
+
+  always_comb begin
+    fwd_valid = row_need;
+    for (int unsigned item = 0; item < ITEMS; item++) begin
+      fwd_ptr[item]   = item_ptr[item];
+      fwd_row[item]   = item_row[item];
+      fwd_count[item] = (item < LANES) ? rec.lane_count[item] : CNT_W'(1);
+    end
   end
 
   always_comb begin
@@ -237,10 +255,8 @@ module nmt_olist_write
   // --------------------------------------------------------------------------
   // Descriptor update by slot
   // --------------------------------------------------------------------------
-  // The count comes from the record.
-  /* verilator lint_off UNUSEDSIGNAL */
+  // Counts come from the record, the list count from the entry.
   desc_t           old_desc;
-  /* verilator lint_on UNUSEDSIGNAL */
   desc_t           new_desc;
   slot_t [SLOTS:0] spread;
   logic  [SLOTS:0] keep;
@@ -295,7 +311,7 @@ module nmt_olist_write
     end
 
     new_desc       = '0;
-    new_desc.total = rec.total;
+    new_desc.total = old_desc.total + TOTAL_W'(rec.inserted) - TOTAL_W'(rec.removed);
     used           = 0;
     for (int unsigned slot = 0; slot <= SLOTS; slot++) begin
       if (keep[slot] && used < SLOTS) begin
@@ -327,6 +343,7 @@ module nmt_olist_write
   // --------------------------------------------------------------------------
   olist_entry_t [    HEAD_N-1:0] new_head;
   logic         [HEAD_CNT_W-1:0] new_head_count;
+  logic         [HEAD_CNT_W-1:0] old_head_count;
   logic                          head_changed;
 
   function automatic row_t row_of(input ptr_t ptr);
@@ -355,12 +372,17 @@ module nmt_olist_write
         new_head[index] = second_row[IDX_W'(CNT_W'(index)-first_count)];
       end
     end
-    if (rec.total < TOTAL_W'(HEAD_N)) begin
-      new_head_count = HEAD_CNT_W'(rec.total);
+    if (new_desc.total < TOTAL_W'(HEAD_N)) begin
+      new_head_count = HEAD_CNT_W'(new_desc.total);
     end else begin
       new_head_count = HEAD_CNT_W'(HEAD_N);
     end
-    head_changed = new_head_count != rec.old_head_count;
+    if (old_desc.total < TOTAL_W'(HEAD_N)) begin
+      old_head_count = HEAD_CNT_W'(old_desc.total);
+    end else begin
+      old_head_count = HEAD_CNT_W'(HEAD_N);
+    end
+    head_changed = new_head_count != old_head_count;
     for (int unsigned index = 0; index < HEAD_N; index++) begin
       if (HEAD_CNT_W'(index) < new_head_count && new_head[index] != rec.old_head[index]) begin
         head_changed = 1'b1;
