@@ -580,25 +580,25 @@ module nmt_olist_pick
       push_ptr = spill_ptr;
     end
 
-    rec = '0;
-    rec.req = r;
-    rec.lanes = in_lanes;
+    rec            = '0;
+    rec.req        = r;
+    rec.lanes      = in_lanes;
     rec.lane_write = changed;
-    rec.new_valid = new_valid;
-    rec.new_first = insert_new;
-    rec.new_after = in_push_slot;
-    rec.new_ptr = alloc_ptr;
-    rec.respond = !repair;
-    rec.status = status;
-    rec.entry = rsp_entry;
-    rec.key = rsp_key;
-    rec.bound_won = bound_won;
+    rec.new_valid  = new_valid;
+    rec.new_first  = insert_new;
+    rec.new_after  = in_push_slot;
+    rec.new_ptr    = alloc_ptr;
+    rec.respond    = !repair;
+    rec.status     = status;
+    rec.entry      = rsp_entry;
+    rec.key        = rsp_key;
+    rec.bound_won  = bound_won;
     rec.ext_status = ext_status;
-    rec.ext_entry = ext_entry;
-    rec.inserted = inserting;
-    rec.removed = 2'(ext_found) + 2'(take_winner) + 2'(head_removal);
+    rec.ext_entry  = ext_entry;
+    rec.inserted   = inserting;
+    rec.removed    = 2'(ext_found) + 2'(take_winner) + 2'(head_removal);
     rec.head_check = head_check && !repair;
-    rec.old_head = old_head;
+    rec.old_head   = old_head;
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       rec.lane_count[lane] = edited_count[lane];
       rec.lane_freed[lane] = changed[lane] && edited_count[lane] == '0;
