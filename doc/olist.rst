@@ -609,7 +609,11 @@ set or no operation of the parent is in flight, the held descriptor has one
 sublist with count c, and, counting the request itself,
 
 * c plus the pushes is at most ``ENTRIES``, and
-* c plus the pushes exceeds the possible removals.
+* c exceeds the possible removals.
+
+Pushes are not counted against removals, because every removal ahead may
+land before any push and empty the sublist, which returns it to the pool
+while later operations still edit it.
 
 A push then always lands, because the list is far below ``MAX_CHILDREN``,
 so no operation in flight can split, free or borrow, and every slot number

@@ -575,13 +575,14 @@ module nmt_olist
   endfunction
 
   // A push of an operation so admitted always lands, because the list is
-  // far from full. A removal may not happen.
+  // far from full. A removal may not happen. Pushes are not counted against
+  // removals, because the removals can all come first and empty the sublist.
   function automatic logic fits(input desc_t desc, input logic [MOVES_W-1:0] pushes,
                                 input logic [MOVES_W-1:0] removes);
     logic [MOVES_W-1:0] count;
     count = MOVES_W'(desc.slot[0].count);
     return desc.used == USED_W'(1) && count + pushes <= MOVES_W'(ENTRIES) &&
-        count + pushes >= removes + MOVES_W'(1);
+        count >= removes + MOVES_W'(1);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
