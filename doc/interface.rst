@@ -424,8 +424,9 @@ transfer, and ``s_axil_arready`` stays low from that transfer until its data
 has been accepted. ``s_axil_rvalid`` rises two cycles after the read address
 transfer. ``s_axil_bvalid`` rises two cycles after the latest of the write
 address transfer, the write data transfer and the acceptance of the previous
-write response, later for CLASS_SIGMA by the check of section 4.6, and later
-for TIME_INC while the block keeps 16 increment changes (section 4.3). Reads
+write response, later for CLASS_SIGMA by the check of section 4.6, and, once
+16 changes of TIME_INC have been written since reset, later for TIME_INC by
+any number of cycles (section 4.3). Reads
 and writes proceed independently. When a read returns the value of the cycle
 in which a write to the same register takes effect, it returns the new value.
 The ready outputs may be low in any cycle, and the master must not rely on

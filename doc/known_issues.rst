@@ -41,7 +41,7 @@ fails for the reason given here and on nothing else.
        those cycles, 14.4 of them waiting for the tag unit. The cause of the
        sequencer's wait for the lane has not been split further. The initial
        burst of 4,096 first events of make rate-top lasts until about cycle
-       214,500. Coalesced events do not reach the scheduler: make
+       214,500, and no decision is issued during it. Coalesced events do not reach the scheduler: make
        rate-evt-coalesced, where every later event is coalesced, issues 346
        grants in its window with evt_ready low in 324 cycles. The real-time paths
        that replace the sequencer are designed in the Normanton-TM Scheduler
@@ -123,12 +123,15 @@ fails for the reason given here and on nothing else.
        ============================ ======= ===== ==============
 
        test-top-pace-slew runs the flow of test-top-pace-alone with TIME_INC
-       at 0x44924, the largest increment for which the bound is given. The
-       largest lateness under event load is that of rate-top-paced, which
-       offers one event per cycle as the rate target does: 111,789 cycles,
-       because the sequencer applies inputs more slowly than they arrive and
-       a release waits for the inputs accepted before it. The bound applies
-       to one release in that run. test-top-release-lag-push and
+       at 0x44924, the largest increment for which the bound is given.
+       Under event load the lateness has no bound. While new backlogs arrive
+       faster than the sequencer applies them no decision is issued, and a
+       release due then is decided after the last of them, so the lateness
+       grows with the burst. With 4,032 new backlogs offered at one per
+       cycle, a paced flow of another class released during them is decided
+       140,140 cycles past the bound. In rate-top-paced, which offers one
+       event per cycle as the rate target does, the bound applies to one
+       release, 111,789 cycles late. test-top-release-lag-push and
        test-top-release-lag-slew are late for the same reason, with bursts
        of paced new backlogs placed ahead of the release on purpose.
    * - test-top-visibility
