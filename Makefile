@@ -95,7 +95,11 @@ KNOWN_FAIL := test-top-visibility test-top-reset-traffic-paced test-top-reset-sh
               test-olist-bound-slot test-olist-narrow-bound-slot \
               test-olist-extract-option-slot test-olist-narrow-extract-option-slot \
               test-olist-freed-slot test-olist-narrow-freed-slot \
-              test-olist-two-winners-slot test-olist-narrow-two-winners-slot
+              test-olist-two-winners-slot test-olist-narrow-two-winners-slot \
+              test-olist-pushed-split-slot test-olist-narrow-pushed-split-slot \
+              test-olist-fixup-slot test-olist-narrow-fixup-slot \
+              test-olist-moved-extract-slot test-olist-narrow-moved-extract-slot \
+              test-olist-dirty-stream-slot test-olist-narrow-dirty-stream-slot
 KNOWN_FAIL += test-top-paced-removed-listed test-top-paced-removed-head test-top-paced-flushed \
               test-top-alarm-new-backlog
 KNOWN_FAIL += test-top-lag-remove test-top-lag-effect test-top-pending-end
@@ -153,6 +157,14 @@ KNOWN_REASON_test-olist-freed-slot                 := $(OLIST_REACH_REASON)
 KNOWN_REASON_test-olist-narrow-freed-slot          := $(OLIST_REACH_REASON)
 KNOWN_REASON_test-olist-two-winners-slot           := $(OLIST_REACH_REASON)
 KNOWN_REASON_test-olist-narrow-two-winners-slot    := $(OLIST_REACH_REASON)
+KNOWN_REASON_test-olist-pushed-split-slot          := $(OLIST_REACH_REASON)
+KNOWN_REASON_test-olist-narrow-pushed-split-slot   := $(OLIST_REACH_REASON)
+KNOWN_REASON_test-olist-fixup-slot                 := $(OLIST_REACH_REASON)
+KNOWN_REASON_test-olist-narrow-fixup-slot          := $(OLIST_REACH_REASON)
+KNOWN_REASON_test-olist-moved-extract-slot         := $(OLIST_REACH_REASON)
+KNOWN_REASON_test-olist-narrow-moved-extract-slot  := $(OLIST_REACH_REASON)
+KNOWN_REASON_test-olist-dirty-stream-slot          := $(OLIST_REACH_REASON)
+KNOWN_REASON_test-olist-narrow-dirty-stream-slot   := $(OLIST_REACH_REASON)
 
 $(foreach test,$(filter test-olist-%,$(KNOWN_FAIL)), \
   $(eval KNOWN_LOG_$(test) := $(BUILD)/olist/run/$(test:test-olist-%=%).log))

@@ -386,6 +386,26 @@ fails for the reason given here and on nothing else.
        sublist size, 0 of 108, 60, 48 and 40 in the narrow build). Every
        response matches the model, every wait raises a stall counter, and
        perf_replay stays at zero.
+   * - test-olist-pushed-split-slot, test-olist-narrow-pushed-split-slot,
+       test-olist-fixup-slot, test-olist-narrow-fixup-slot,
+       test-olist-moved-extract-slot, test-olist-narrow-moved-extract-slot,
+       test-olist-dirty-stream-slot, test-olist-narrow-dirty-stream-slot
+     - Fail, because operations on one parent do not overlap yet. Their
+       cases are a split and the decision one slot later that takes the
+       pushed entry, the requests before and after a removal that needs a
+       fix-up, a move and the EXTRACT of the moved entry one slot later, and
+       every two consecutive requests of the dirty-sublist stream. No case
+       is reached. The second request of a pair answers 6 or 7 cycles after
+       the first for the split (24 cases in each build), 6 to 22 cycles for
+       the fix-up (6 to 30 in the narrow build, 120 cases each) and 6 to 14
+       cycles for the moved entry (36 and 72 cases). In the stream 2,627
+       pairs (2,407 narrow) answer 6 to 32 cycles apart (6 to 33 narrow),
+       and the other 372 (592) of the 2,999 fall only within the allowance
+       for bank waits. Every response matches the model, every wait raises
+       a stall counter, and perf_replay stays at zero. The same scenarios
+       pass without the reach check (test-olist-pushed-split,
+       test-olist-fixup, test-olist-moved-extract, test-olist-dirty-stream
+       and their narrow builds).
    * - test-release-engine-group, test-release-engine-tenant
      - Fail. With the list engine RTL the unit takes only part of a
        one-group burst (1,024 flows due in one ns) before its due time,

@@ -231,9 +231,11 @@ test-olist-dirty-stream                 PUSH_DEQ stream on one parent over group
                                         entry of its group and pushing into its own group, the
                                         next, the previous or the one two on, with DEQ, PUSH
                                         and EXTRACT between, so every decision meets the
-                                        sublists of the two before it (fails on a clamp or
+                                        sublists of the two before it (fails on a clamp,
                                         unless three quarters of the winners lie a sublist or
-                                        more from the one before)
+                                        more from the one before, or unless some requests
+                                        meet two and some three groups edited by the two
+                                        requests before them)
 test-olist-narrow-dirty-stream          The same at ``ENTRIES`` = 4 and ``SLOTS`` = 8
 test-olist-fixup                        A request that edits only the partly full first
                                         sublist, then one slot later a decision's winner, an
@@ -270,11 +272,17 @@ test-olist-bound-slot                   A decision with a bound entry one slot b
                                         w or one two sublists away, and a decision one slot
                                         later takes what was left
 test-olist-narrow-bound-slot            The same at ``ENTRIES`` = 4 and ``SLOTS`` = 8
-``test-olist-*-slot``                   test-olist-extract-option, -freed-decision and
-                                        -two-winners on new seeds at both sizes, with the
-                                        reach check on the option request and the decision
-                                        after it, on the request that frees a sublist and the
-                                        push into its place, and on the two decisions
+``test-olist-*-slot``                   test-olist-extract-option, -freed-decision,
+                                        -two-winners, -pushed-split, -fixup, -moved-extract
+                                        and -dirty-stream on new seeds at both sizes, with
+                                        the reach check on the option request and the
+                                        decision after it, on the request that frees a
+                                        sublist and the push into its place, on the two
+                                        decisions, on the split and the decision that takes
+                                        the pushed entry, on the requests before and after
+                                        the removal that needs a fix-up, on the move and the
+                                        EXTRACT of the moved entry, and on every two
+                                        consecutive requests of the stream
 rate-olist                              Operations per cycle, each with its perf_hazard_stall,
                                         perf_bank_stall and perf_replay counts, for one
                                         parent under the alternating mixed-weight stream,
@@ -306,9 +314,16 @@ from the write buffer (Normanton-TM Ordered-List Engine specification,
 section 6.3). A case is reached when its responses are at most four cycles
 apart, which leaves room for a fix-up or a lane wait in P, and a run fails
 when any case is further apart or when no case is two cycles apart. Each
-run prints both counts. tbcheck-olist runs these tests on the testbench
-mock with ``+mock_steady``, which answers every request after the same
-latency.
+run prints both counts and the number of cases at each distance. The
+dirty-sublist stream makes a case of every two consecutive requests, and
+over thousands of requests an operation may also wait for a bank port
+(section 6.7 of the same specification). A pair of the stream is therefore
+allowed one cycle beyond four for each cycle in which perf_bank_stall was
+high between the first acceptance and the second response, and the run
+prints how many pairs needed that allowance. The same scenarios run without ``+reach`` in
+the targets above, where the distances are printed but not checked.
+tbcheck-olist runs these tests on the testbench mock with ``+mock_steady``,
+which answers every request after the same latency.
 
 test-olist-pending and test-olist-small-pending were retired with the
 pending-set inputs of the decision port (``dec_pend_valid``,

@@ -372,6 +372,8 @@ module nmt_olist_tb
   int unsigned         reach_near;
   int                  mark_next;
   int unsigned         mark_response      [int];
+  int unsigned         mark_bank_accept   [int];
+  int unsigned         mark_bank_response [int];
 
   function void scoreboard_reset();
     for (int t = 0; t < int'(TAGS); t++) tag_state[t] = TAG_FREE;
@@ -395,6 +397,8 @@ module nmt_olist_tb
     slot_check    = 1'b0;
     accept_parent = -1;
     mark_response.delete();
+    mark_bank_accept.delete();
+    mark_bank_response.delete();
     dec_q.delete();
     mnt_q.delete();
     ids_reset();
@@ -527,6 +531,7 @@ module nmt_olist_tb
     end
     exp_seq[tag]   = accept_seq[parent];
     exp_cycle[tag] = cycle;
+    if (offered_mark[tag] != 0) mark_bank_accept[offered_mark[tag]] = perf_bank_stalls;
     accept_seq[parent]++;
     for (int i = 0; i < head_count; i++) begin
       void'(olm_head(parent, i, id, rank, key));
@@ -564,7 +569,10 @@ module nmt_olist_tb
     end
     parent = exp_parent[tag];
     responses++;
-    if (offered_mark[tag] != 0) mark_response[offered_mark[tag]] = cycle;
+    if (offered_mark[tag] != 0) begin
+      mark_response[offered_mark[tag]]      = cycle;
+      mark_bank_response[offered_mark[tag]] = perf_bank_stalls;
+    end
     if (trace) begin
       $display("cycle %0d response tag %0d status %0d %s key 0x%06x bound %0b extract %0d %s",
                cycle, tag, int'(bus.rsp_status), entry_text(
@@ -1385,6 +1393,7 @@ module nmt_olist_tb
     wait_check = $test$plusargs("waits");
     reach_check = $test$plusargs("reach");
     reach_cases = 0;
+    reach_excused = 0;
     reach_hits = 0;
     reach_near = 0;
     mark_next = 0;

@@ -61,6 +61,8 @@
   localparam int REACH_FORWARD = 4;
 
   int last_mark;
+  int unsigned reach_distance[int];  // cases per response distance in cycles
+  int unsigned reach_excused;
 
   function request_t marked(input request_t r);
     mark_next = (mark_next % 65535) + 1;
@@ -77,6 +79,8 @@
       return;
     end
     distance = int'(mark_response[second]) - int'(mark_response[first]);
+    if (!reach_distance.exists(distance)) reach_distance[distance] = 0;
+    reach_distance[distance]++;
     if (distance <= REACH_SLOT) begin
       reach_hits++;
     end else if (distance <= REACH_FORWARD) begin
@@ -87,10 +91,40 @@
     end
   endfunction
 
+  // A stream makes a case of every two consecutive requests. Over a long
+  // stream an operation may also wait for a bank port, so a pair is allowed
+  // one more cycle beyond REACH_FORWARD for each cycle with perf_bank_stall
+  // high between the first acceptance and the second response.
+  function void expect_stream_slots(input string what, input int first, input int last);
+    int distance;
+    for (int m = first; m < last; m++) begin
+      distance = mark_response.exists(m) && mark_response.exists(m + 1) ?
+          int'(mark_response[m+1]) - int'(mark_response[m]) : 0;
+      if (distance > REACH_FORWARD &&
+          distance <= REACH_FORWARD + int'(mark_bank_response[m+1] - mark_bank_accept[m])) begin
+        reach_excused++;
+        if (!reach_distance.exists(distance)) reach_distance[distance] = 0;
+        reach_distance[distance]++;
+      end else begin
+        expect_slot($sformatf("%s, requests %0d and %0d", what, m - first, m - first + 1), m,
+                    m + 1);
+      end
+    end
+  endfunction
+
   function void report_reach();
+    string text;
     if (reach_cases > 0 || reach_check) begin
       $display("  reach %0d of %0d cases one slot apart, %0d more within %0d cycles", reach_hits,
                reach_cases, reach_near, REACH_FORWARD);
+      if (reach_excused > 0) begin
+        $display("  %0d more stream pairs within the allowance for bank waits", reach_excused);
+      end
+      text = "";
+      foreach (reach_distance[distance]) begin
+        text = {text, $sformatf(" %0d (%0d)", distance, reach_distance[distance])};
+      end
+      if (text.len() > 0) $display("  reach distances in cycles (cases):%s", text);
     end
     if (reach_check && reach_hits == 0) fail_kind("reach", "no case one slot apart");
   endfunction
@@ -639,7 +673,7 @@
     longint key;
     parent = (stream_parents == 1) ? 0 : int'(rnd(stream_parents));
     if (stream_kind == STREAM_CLAMP) return clamp_request(parent);
-    if (stream_kind == STREAM_DIRTY) return dirty_request();
+    if (stream_kind == STREAM_DIRTY) return marked(dirty_request());
     if (stream_kind == STREAM_SLOT) return slot_request();
 
     if (stream_kind == STREAM_ALTERNATE) begin
@@ -1062,6 +1096,7 @@
     int keys[$];
     int e;
     int x_tail;
+    int first;
     back_to_back();
     for (int round = 0; round < rounds; round++) begin
       p = round % int'(PARENTS);
@@ -1081,19 +1116,22 @@
       x_tail = id_at(p, 2 * ENTRIES - 1);
 
       // A, then B to F back to back
-      put_push(DEC, OL_PUSH_DEQ, p, rank_inside(p, 1), base[p] + 30, base[p] + 20);
+      put(DEC, marked(make_push(OL_PUSH_DEQ, p, rank_inside(p, 1), base[p] + 30, base[p] + 20)));
       e = last_id(DEC);
+      first = last_mark;
       case (round % 4)
-        0: put(DEC, make_request(OL_DEQ, p, 0, base[p] + 40));
-        1: put_push(DEC, OL_PUSH_DEQ, p, rank_inside(p, 1), late, base[p] + 40);
-        2: put(DEC, make_request(OL_DEQ, p, 0, base[p] + 2));
-        default: put_push(DEC, OL_PUSH_DEQ, p, rank_inside(p, 1), late, base[p] + 2);
+        0: put(DEC, marked(make_request(OL_DEQ, p, 0, base[p] + 40)));
+        1: put(DEC, marked(make_push(OL_PUSH_DEQ, p, rank_inside(p, 1), late, base[p] + 40)));
+        2: put(DEC, marked(make_request(OL_DEQ, p, 0, base[p] + 2)));
+        default: put(DEC, marked(make_push(OL_PUSH_DEQ, p, rank_inside(p, 1), late, base[p] + 2)));
       endcase
       put(DEC, make_request(OL_DEQ, p, 0, late + 10));
       put(DEC, make_request(OL_EXTRACT, p, x_tail, 0));
       put(DEC, make_request(OL_EXTRACT, p, e, 0));
       put_push(DEC, OL_PUSH_DEQ, p, rank_inside(p, 1), late, late);
       wait_quiet();
+      expect_slot($sformatf("pushed entry after a split, round %0d", round), first, last_mark);
+      expect_back("decision one slot after the split", p, 4, OLS_OK, e);
       empty_parent(p);
     end
   endtask
@@ -2012,6 +2050,8 @@
     int after;
     int removed[$];
     int keys[$];
+    int mark_a;
+    int mark_b;
     back_to_back();
     if (!LOC_EN) $fatal(1, "the fix-up test extracts by id");
     keep = (ENTRIES >= 16) ? ENTRIES / 2 : 2;
@@ -2055,27 +2095,32 @@
 
       // a: edit S0 alone
       case ((round / 2) % 3)
-        0: put_push(DEC, OL_PUSH, p, layout_rank(p, 0) + 8, late, 0);
-        1: put(DEC, make_request(OL_EXTRACT, p, id_at(p, 1), 0));
-        default: put(DEC, make_request(OL_DEQ, p, 0, early + 5));
+        0: put(DEC, marked(make_push(OL_PUSH, p, layout_rank(p, 0) + 8, late, 0)));
+        1: put(DEC, marked(make_request(OL_EXTRACT, p, id_at(p, 1), 0)));
+        default: put(DEC, marked(make_request(OL_DEQ, p, 0, early + 5)));
       endcase
+      mark_a = last_mark;
 
       // b: remove w, as a decision's winner, by EXTRACT, or by the EXTRACT
       // option of a decision that takes the first entry of S0
       case ((round / 6) % 5)
-        0: put(DEC, make_request(OL_DEQ, p, 0, early + 15));
-        1: put_push(DEC, OL_PUSH_DEQ, p, layout_rank(p, count + tail) + 8, late, early + 15);
-        2: put(DEC, extract(make_request(OL_DEQ, p, 0, early + 15), id_at(p, keep + 1)));
-        3: put(DEC, make_request(OL_EXTRACT, p, w, 0));
-        default: put(DEC, extract(make_request(OL_DEQ, p, 0, late + 200), w));
+        0: put(DEC, marked(make_request(OL_DEQ, p, 0, early + 15)));
+        1: begin
+          put(DEC, marked(make_push(OL_PUSH_DEQ, p, layout_rank(p, count + tail) + 8, late,
+                                    early + 15)));
+        end
+        2: put(DEC, marked(extract(make_request(OL_DEQ, p, 0, early + 15), id_at(p, keep + 1))));
+        3: put(DEC, marked(make_request(OL_EXTRACT, p, w, 0)));
+        default: put(DEC, marked(extract(make_request(OL_DEQ, p, 0, late + 200), w)));
       endcase
+      mark_b = last_mark;
 
       // c: one slot later
       case (round % 4)
-        0: put(DEC, make_request(OL_DEQ, p, 0, early + 25));
-        1: put(DEC, make_request(OL_EXTRACT, p, (nb >= 0) ? nb : w2, 0));
-        2: put(DEC, make_request(OL_DEQ_HEAD, p, 0, 0));
-        default: put_push(DEC, OL_PUSH, p, layout_rank(p, w_at) + 8, late, 0);
+        0: put(DEC, marked(make_request(OL_DEQ, p, 0, early + 25)));
+        1: put(DEC, marked(make_request(OL_EXTRACT, p, (nb >= 0) ? nb : w2, 0)));
+        2: put(DEC, marked(make_request(OL_DEQ_HEAD, p, 0, 0)));
+        default: put(DEC, marked(make_push(OL_PUSH, p, layout_rank(p, w_at) + 8, late, 0)));
       endcase
       after = 1;
 
@@ -2089,6 +2134,8 @@
       put(DEC, make_request(OL_DEQ, p, 0, late + 200));
       after += 3;
       wait_quiet();
+      expect_slot($sformatf("fix-up, round %0d, a to b", round), mark_a, mark_b);
+      expect_slot($sformatf("fix-up, round %0d, b to c", round), mark_b, last_mark);
       if ((round / 6) % 5 != 4) begin
         expect_back("removal whose borrow needs an unread neighbour", p, after, OLS_OK, w);
       end
@@ -2115,6 +2162,8 @@
     int w;
     int other;
     int keys[$];
+    int first;
+    int after;
     back_to_back();
     if (!LOC_EN) $fatal(1, "the moved-entry test extracts by id");
     for (int round = 0; round < rounds; round++) begin
@@ -2163,56 +2212,73 @@
         0, 1, 2: begin
           // Split of S1 into S2 or into a new sublist, m the tail of S1
           m = id_at(p, 2 * ENTRIES - 1);
-          put_push(DEC, OL_PUSH, p, rank_inside(p, 1), late, 0);
-          put(DEC, make_request(OL_EXTRACT, p, m, 0));
+          put(DEC, marked(make_push(OL_PUSH, p, rank_inside(p, 1), late, 0)));
+          first = last_mark;
+          put(DEC, marked(make_request(OL_EXTRACT, p, m, 0)));
         end
         3: begin
           // The pushed entry lands at the end of full S1
           m = id_at(p, 2 * ENTRIES - 1);
-          put_push(DEC, OL_PUSH, p, layout_rank(p, 2 * ENTRIES - 1) + 8, late, 0);
+          put(DEC, marked(make_push(OL_PUSH, p, layout_rank(p, 2 * ENTRIES - 1) + 8, late, 0)));
           x = last_id(DEC);
-          put(DEC, make_request(OL_EXTRACT, p, x, 0));
+          first = last_mark;
+          put(DEC, marked(make_request(OL_EXTRACT, p, x, 0)));
           other = m;
         end
         4: begin
           // Push into full S1 and take w from S2 in one pass, the pushed
           // entry inside S1 or after its last entry
           m = id_at(p, 2 * ENTRIES - 1);
-          put_push(DEC, OL_PUSH_DEQ, p,
-                   ((round / 9) % 3 == 1) ? layout_rank(p, 2 * ENTRIES - 1) + 8 : rank_inside(p, 1),
-                   late, early + 5);
+          put(DEC, marked(make_push(OL_PUSH_DEQ, p,
+                                    ((round / 9) % 3 == 1) ?
+                                        layout_rank(p, 2 * ENTRIES - 1) + 8 : rank_inside(p, 1),
+                                    late, early + 5)));
           x = last_id(DEC);
-          put(DEC, make_request(OL_EXTRACT, p, m, 0));
+          first = last_mark;
+          put(DEC, marked(make_request(OL_EXTRACT, p, m, 0)));
           other = x;
         end
         5, 7: begin
           // Borrow of the first entry of S2, which S2 may not survive
           m = id_at(p, 2 * ENTRIES);
-          put(DEC, make_request(OL_EXTRACT, p, id_at(p, ENTRIES + int'(rnd(ENTRIES))), 0));
-          put(DEC, make_request(OL_EXTRACT, p, m, 0));
+          put(DEC, marked(make_request(OL_EXTRACT, p, id_at(p, ENTRIES + int'(rnd(ENTRIES))), 0)));
+          first = last_mark;
+          put(DEC, marked(make_request(OL_EXTRACT, p, m, 0)));
         end
         6: begin
           // Borrow of the last entry of the partly full S0
           m = id_at(p, ENTRIES / 2 - 1);
-          put(DEC, make_request(OL_EXTRACT, p, id_at(p, ENTRIES / 2 + int'(rnd(ENTRIES))), 0));
-          put(DEC, make_request(OL_EXTRACT, p, m, 0));
+          put(DEC, marked(make_request(OL_EXTRACT, p, id_at(p, ENTRIES / 2 + int'(rnd(ENTRIES))),
+                                       0)));
+          first = last_mark;
+          put(DEC, marked(make_request(OL_EXTRACT, p, m, 0)));
         end
         default: begin
           // A decision takes w from full S1 and borrows from S2, and the next
           // decision extracts the borrowed entry through its option
           m = id_at(p, 2 * ENTRIES);
-          put(DEC, make_request(OL_DEQ, p, 0, early + 5));
-          put(DEC, extract(make_push(OL_PUSH_DEQ, p, rank_inside(p, 0), late, early + 5), m));
+          put(DEC, marked(make_request(OL_DEQ, p, 0, early + 5)));
+          first = last_mark;
+          put(DEC, marked(extract(make_push(OL_PUSH_DEQ, p, rank_inside(p, 0), late, early + 5),
+                                  m)));
         end
       endcase
 
       // The other moved entry, then the rest in order
-      if (other >= 0) put(DEC, make_request(OL_EXTRACT, p, other, 0));
+      after = 4;
+      if (other >= 0) begin
+        put(DEC, make_request(OL_EXTRACT, p, other, 0));
+        after++;
+      end
       put(DEC, make_request(OL_EXTRACT, p, id_at(p, ENTRIES - 1), 0));
       put(DEC, make_request(OL_EXTRACT, p, id_at(p, ENTRIES), 0));
       put(DEC, make_request(OL_DEQ_HEAD, p, 0, 0));
       put(DEC, make_request(OL_DEQ, p, 0, late + 200));
       wait_quiet();
+      expect_slot($sformatf("moved entry, kind %0d, round %0d", kind, round), first, last_mark);
+      if (kind != 8) begin
+        expect_back("EXTRACT one slot after the move", p, after, OLS_OK, (kind == 3) ? x : m);
+      end
       if (olm_find(m) >= 0) fail($sformatf("moved entry %0d still listed", m));
       empty_parent(p);
     end
@@ -2523,9 +2589,12 @@
   int        dirty_late         [8] [$];
   int        dirty_late_made    [8];
   request_t  dirty_queue        [$];
+  int        dirty_queue_group  [$];
   int        dirty_last_position;
   int unsigned dirty_far;
   int unsigned dirty_near;
+  int        dirty_edits        [4];
+  int unsigned dirty_met        [5];
 
   function int dirty_key(input int decision);
     return (base[0] + 4096 + DIRTY_STEP * decision) & KEY_MASK;
@@ -2582,7 +2651,10 @@
     dirty_decision = 0;
     dirty_op = 0;
     dirty_queue.delete();
+    dirty_queue_group.delete();
     dirty_group_of.delete();
+    dirty_edits = '{-1, -1, -1, -1};
+    dirty_met = '{0, 0, 0, 0, 0};
     dirty_last_position = -1;
     dirty_far = 0;
     dirty_near = 0;
@@ -2609,13 +2681,34 @@
     wait_quiet();
   endtask
 
+  // Counts the distinct groups that the two requests before this one edit,
+  // each by its winner, its push or its extract, then adds this one's
+  function void dirty_meet(input int first_group, input int second_group);
+    int met;
+    bit seen;
+    met = 0;
+    for (int i = 0; i < 4; i++) begin
+      seen = dirty_edits[i] < 0;
+      for (int j = 0; j < i; j++) if (dirty_edits[j] == dirty_edits[i]) seen = 1'b1;
+      if (!seen) met++;
+    end
+    dirty_met[met]++;
+    dirty_edits[2] = dirty_edits[0];
+    dirty_edits[3] = dirty_edits[1];
+    dirty_edits[0] = first_group;
+    dirty_edits[1] = second_group;
+  endfunction
+
   function request_t dirty_request();
     int       group;
     int       target;
     int       at;
     int       id;
     request_t r;
-    if (dirty_queue.size() > 0) return dirty_queue.pop_front();
+    if (dirty_queue.size() > 0) begin
+      dirty_meet(dirty_queue_group.pop_front(), -1);
+      return dirty_queue.pop_front();
+    end
     dirty_op++;
     group  = dirty_group_of[dirty_decision];
     target = (group + dirty_shift(dirty_decision) + dirty_groups) % dirty_groups;
@@ -2627,14 +2720,19 @@
       id = dirty_late[target][at];
       dirty_late[target].delete(at);
       dirty_queue.push_back(dirty_filler(OL_PUSH, target, 0));
+      dirty_queue_group.push_back(target);
+      dirty_meet(target, -1);
       return stream_entry(OL_EXTRACT, 0, id, 0, 0, 0);
     end
 
     // DEQ, then the PUSH that the decision would have carried
     if (dirty_op % 7 == 0) begin
       dirty_queue.push_back(dirty_tier(OL_PUSH, target, 0));
+      dirty_queue_group.push_back(target);
+      dirty_meet(group, -1);
       r = stream_entry(OL_DEQ, 0, 0, 0, 0, dirty_key(dirty_decision) + DIRTY_STEP / 2);
     end else begin
+      dirty_meet(group, target);
       r = dirty_tier(OL_PUSH_DEQ, target, dirty_key(dirty_decision) + DIRTY_STEP / 2);
     end
     dirty_decision++;
@@ -2654,19 +2752,28 @@
   endfunction
 
   task automatic test_dirty_stream(input int count);
+    int first;
     back_to_back();
     dirty_setup(count);
+    first = mark_next + 1;
     run_stream(count);
     stream_summary("dirty-sublist stream");
     $display("  %0d groups of %0d entries, %0d winners at least %0d entries from the one before,",
              dirty_groups, group_size, dirty_far, ENTRIES);
     $display("  %0d nearer", dirty_near);
+    $display("  requests meeting 0 to 4 groups edited by the two before: %0d %0d %0d %0d %0d",
+             dirty_met[0], dirty_met[1], dirty_met[2], dirty_met[3], dirty_met[4]);
     if (stream_clamps != 0) fail($sformatf("%0d decisions clamped", stream_clamps));
     if (dirty_far * 4 < (dirty_far + dirty_near) * 3) begin
       fail($sformatf("only %0d of %0d winners a sublist or more from the one before", dirty_far,
                      dirty_far + dirty_near));
     end
-    while (dirty_queue.size() > 0) put(DEC, dirty_queue.pop_front());
+    if (dirty_met[2] == 0 || dirty_met[3] == 0) fail("no request met two or three edited groups");
+    expect_stream_slots("dirty-sublist stream", first, last_mark);
+    while (dirty_queue.size() > 0) begin
+      void'(dirty_queue_group.pop_front());
+      put(DEC, dirty_queue.pop_front());
+    end
     wait_quiet();
     stream_end();
   endtask

@@ -156,10 +156,12 @@ $(foreach t,$(OLIST_SLOT_TESTS),$(eval $(call OLIST_TEST_RULE,$(t),$(call olist_
 
 # Pairs of requests on one parent offered one slot apart (+reach): a bound
 # entry one slot behind an edit, the EXTRACT option, a freed sublist pushed
-# into and winners in different sublists. A case is reached when the second
+# into, winners in different sublists, a decision on the entry pushed by a
+# split, a fix-up, an EXTRACT of a moved entry, and every two consecutive
+# requests of the dirty-sublist stream. A case is reached when the second
 # request of the pair answers within four cycles of the first, and at least
 # one case must answer two cycles after it, so these fail on an engine that
-# does not overlap operations on one parent.
+# does not overlap operations on one parent. Every run prints the distances.
 OLIST_REACH_TESTS := \
   bound-slot:reduced:bound-slot:bound-slot-woad:+ops=54+waits+reach \
   narrow-bound-slot:narrow:bound-slot:narrow-bound-slot-sedge:+ops=54+waits+reach \
@@ -168,7 +170,15 @@ OLIST_REACH_TESTS := \
   freed-slot:reduced:freed-decision:freed-slot-comfrey:+ops=24+waits+reach \
   narrow-freed-slot:narrow:freed-decision:narrow-freed-slot-tormentil:+ops=48+waits+reach \
   two-winners-slot:reduced:two-winners:two-winners-slot-bugle:+ops=30+waits+reach \
-  narrow-two-winners-slot:narrow:two-winners:narrow-two-winners-slot-speedwell:+ops=40+waits+reach
+  narrow-two-winners-slot:narrow:two-winners:narrow-two-winners-slot-speedwell:+ops=40+waits+reach \
+  pushed-split-slot:reduced:pushed-split:pushed-split-slot-harebell:+ops=24+waits+reach \
+  narrow-pushed-split-slot:narrow:pushed-split:narrow-pushed-split-slot-lungwort:+ops=24+waits+reach \
+  fixup-slot:reduced:fixup:fixup-slot-meadowsweet:+ops=60+waits+reach \
+  narrow-fixup-slot:narrow:fixup:narrow-fixup-slot-primrose:+ops=60+waits+reach \
+  moved-extract-slot:reduced:moved-extract:moved-extract-slot-ragwort:+ops=36+waits+reach \
+  narrow-moved-extract-slot:narrow:moved-extract:narrow-moved-extract-slot-sanicle:+ops=72+waits+reach \
+  dirty-stream-slot:reduced:dirty-stream:dirty-stream-slot-cowslip:+ops=3000+waits+reach \
+  narrow-dirty-stream-slot:narrow:dirty-stream:narrow-dirty-stream-slot-foxglove:+ops=3000+waits+reach
 
 OLIST_REACH_TARGETS := $(foreach t,$(OLIST_REACH_TESTS),test-olist-$(call olist_word,$(t),1))
 TESTS += $(OLIST_REACH_TARGETS)
