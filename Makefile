@@ -100,6 +100,7 @@ KNOWN_FAIL += test-top-paced-removed-listed test-top-paced-removed-head test-top
               test-top-alarm-new-backlog
 KNOWN_FAIL += test-top-lag-remove test-top-lag-effect test-top-pending-end
 KNOWN_FAIL += test-top-release-lag-push test-top-release-lag-slew test-top-rate-paced-release
+KNOWN_FAIL += test-top-release-event-load
 
 # Tests listed for the release bound run with +bound_measure, under which the
 # model prints the misses on a BOUND line instead of failing them. Each must
@@ -110,7 +111,8 @@ KNOWN_BOUND := test-top-reset-traffic-paced test-top-reset-short-release test-to
                test-top-flush test-top-pace-alone test-top-pace-slew test-top-pace-idle \
                test-top-shape-range test-top-release-wrap test-top-pace-random \
                rate-top-paced test-top-defer-paced test-top-pending-twice test-top-move-back \
-               test-top-release-lag-push test-top-release-lag-slew test-top-rate-paced-release
+               test-top-release-lag-push test-top-release-lag-slew test-top-rate-paced-release \
+               test-top-release-event-load
 
 # Listed reason of each other listed test, as a regular expression that
 # every failure line of its runs must match. Each run must also end in its
@@ -119,7 +121,7 @@ KNOWN_BOUND := test-top-reset-traffic-paced test-top-reset-short-release test-to
 OLIST_SLOT_REASON  := request on parent [0-9]+ waited
 OLIST_REACH_REASON := : not reached, responses [0-9]+ cycles apart|: no case one slot apart
 FLUID_REASON       := fluid share: [0-9]+ grants past the bound|^fluid: ([0-9]+ grants,|flow [0-9]+:) [0-9]+ violations,
-ALARM_LATE_REASON  := class [0-9]+: alarm (not set|due in cycle)|class [0-9]+: irq from ERR_STARVATION:|(ERR_STATUS|CLASS_STATUS.ALARM) after the alarm:|error status at the end: expected 0x0, observed 0x40$$
+ALARM_LATE_REASON  := class [0-9]+: alarm (not set|due in cycle)|class [0-9]+: irq from ERR_STARVATION:|(ERR_STATUS|CLASS_STATUS.ALARM) after the alarm:|error status at the end: expected 0x0, observed 0x40$$|class [0-9]+: (CLASS_STATUS\.ALARM|ERR_STATUS\.ERR_STARVATION) wrong in [0-9]+ of [0-9]+ reads, the first in cycle [0-9]+ reading 0,
 PACED_FREED_REASON := : event error bits: expected 0x1, observed 0x[04]$$|: CNT_DROPPED( at the end)?: expected 0x[0-9a-f]+, observed 0x[0-9a-f]+$$
 
 KNOWN_REASON_test-top-visibility          := event against a decision: no event visible at offset (-1|0)$$
@@ -139,7 +141,8 @@ KNOWN_REASON_test-top-model-slow-engine   := Assertion failed in \S+\.u_root_chk
 KNOWN_REASON_test-top-stress-cmd-lag      := Assertion failed in \S+\.u_ctl_chk\.a_remove_result_in_time:
 KNOWN_REASON_test-top-lag-remove          := Assertion failed in \S+\.u_ctl_chk\.a_remove_result_in_time:|remove of idle flow [0-9]+: no result yet in cycle
 KNOWN_REASON_test-top-lag-effect          := : accepted in cycle [0-9]+ with the command queue empty and every earlier result read, effect cycle [0-9]+, expected [0-9]+$$
-KNOWN_REASON_test-top-pending-end         := (move|add) rung -?[0-9]+ cycles from the event: (status: expected 0x9, observed 0xa|status: expected 0x0, observed 0x8|add of flow 5 refused with its effect [0-9]+ cycles after the post-grant event, rounds stopped)$$|model: (grant [0-9]+ \(flow 5, class 0, length 100, time [0-9]+\)|end of test): [0-9]+ failures? ?, last: command [0-9]+ \(opcode [24]\) at effect cycle [0-9]+: status (10, model gives 9|8, model gives 0)$$
+KNOWN_REASON_test-top-release-event-load := release bound applied to [0-9]+ decisions, at least 4 expected$$
+KNOWN_REASON_test-top-pending-end         := (move|add) aimed [0-9]+ cycles after the event: (status: expected 0x9, observed 0xa|status: expected 0x0, observed 0x8|remove after a wrong answer: status: expected 0x0, observed 0x9)$$|model: (grant [0-9]+ \(flow 5, class 0, length 100, time [0-9]+\)|end of test): [0-9]+ failures? ?, last: command [0-9]+ \(opcode [234]\) at effect cycle [0-9]+: status (10, model gives 9|8, model gives 0|9, model gives 0)$$
 KNOWN_REASON_test-model-fair-lead         := $(FLUID_REASON)
 KNOWN_REASON_test-release-engine-group    := [0-9]+ burst entries not accepted before their due time|expected release of 0:[0-9]+, none seen
 KNOWN_REASON_test-release-engine-tenant   := expected release of 1:[0-9]+, none seen|[0-9]+ releases presented late|[0-9]+ entries never released

@@ -119,6 +119,7 @@ fails for the reason given here and on nothing else.
        test-top-rate-paced-release  3       3     42
        test-top-release-lag-push    2       2     3,367
        test-top-release-lag-slew    2       2     458
+       test-top-release-event-load  2       2     144,654
        rate-top-paced               1       1     111,789
        ============================ ======= ===== ==============
 
@@ -131,6 +132,19 @@ fails for the reason given here and on nothing else.
        to one release in that run. test-top-release-lag-push and
        test-top-release-lag-slew are late for the same reason, with bursts
        of paced new backlogs placed ahead of the release on purpose.
+   * - test-top-release-event-load
+     - Fails on the release bound, and on the number of decisions that the
+       bound is applied to. Four flows of tenant 63 in class 0, paced at
+       0.05 to 0.08 bytes/ns, wait in the release list and fall due in
+       cycles 108,204 to 109,992, while the 4,032 new backlogs of class 1
+       are offered one a cycle from cycle 107,274. The block takes the last
+       of them in cycle 251,706, and the slow flows are decided only after
+       that. Over the whole run, including the 6,000 cycles that class 1
+       runs on after the slow flows, the model applies the bound to two
+       decisions, both late, the worst by 144,654 cycles, and the test's
+       check that the bound was applied to at least four decisions fails as
+       well (make known-test-top-release-event-load). The run issues 79
+       grants in all.
    * - test-top-visibility
      - Fails on one check. An event that starts a new backlog and becomes
        visible in the cycle of a decision or one cycle before it is never
@@ -262,9 +276,12 @@ fails for the reason given here and on nothing else.
        a remove or a flush frees it at E reads as removal-pending after E,
        so an unflagged event for it visible one or two cycles after E is
        coalesced with no error and no count, and a post-grant event with a
-       length is dropped with ERR_EVT_UNEXPECTED, where specification
-       section 3.2 gives ERR_EVT_FLOW and a count in CNT_DROPPED. Every
-       grant and command result matches the model.
+       length or with EMPTY is dropped with ERR_EVT_UNEXPECTED, where
+       specification section 3.2 gives ERR_EVT_FLOW and a count in
+       CNT_DROPPED. The second event of each phase, offered once the first
+       has been checked, is dropped with ERR_EVT_FLOW as specified, and only
+       the running CNT_DROPPED checks after it fail, by the counts missed
+       before. Every grant and command result matches the model.
    * - test-top-stress-cmd-lag
      - Fails, because a remove posts its result more than 256 cycles after
        its effect cycle, against specification section 5.1. The remove
@@ -276,13 +293,16 @@ fails for the reason given here and on nothing else.
        and not kept, because on another seed of the same test (primrose7)
        it granted out of the model's order.
    * - test-top-lag-remove
-     - Fails, because the remove of an idle flow, taken in with the command
+     - Fails, because the remove of idle flow 500, taken in with the command
        queue empty while 400 new backlogs of paced flows of a paused class
        are applied, posts no result within 256 cycles of its effect cycle
-       (specification section 5.1), so the checker stops the run. The
-       command unit learns a flow's state only when the lagging sequencer
-       applies it (row Event table and commands), and the sequencer reaches
-       the remove only after the backlogs ahead of it.
+       (specification section 5.1), so the checker assertion
+       a_remove_result_in_time stops the run at that first remove. The
+       removes of flows 501 to 515, each rung once the result before it has
+       been read and each due exactly N_VIS cycles after its doorbell, are
+       not reached. The command unit learns a flow's state only when the
+       lagging sequencer applies it (row Event table and commands), and the
+       sequencer reaches the remove only after the backlogs ahead of it.
    * - test-top-lag-effect
      - Fails, because commands taken in one at a time, each with the command
        queue empty and every earlier result read, take effect up to 1,534
@@ -292,13 +312,18 @@ fails for the reason given here and on nothing else.
        test-top-lag-effect). A command waits for the lagging sequencer
        before it takes effect.
    * - test-top-pending-end
-     - Fails, because a move or an add of a flow whose pending removal has
-       ended at its post-grant event still finds the removal pending when it
-       takes effect 1 to 10 cycles after that event's visibility. The move
-       answers CMD_ERR_NOT_READY and the add CMD_ERR_NOT_IDLE, where
-       specification sections 5.3 and 5.4 give CMD_ERR_IDLE and CMD_OK,
-       because the command unit learns that the removal has ended only when
-       the sequencer applies the post-grant event.
+     - Fails, because a move or an add of flow 5 whose pending removal has
+       ended at its post-grant event, visible in cycle v, still finds the
+       removal pending when it takes effect in cycles v + 1 to v + 10. The
+       move answers CMD_ERR_NOT_READY and the add CMD_ERR_NOT_IDLE, where
+       specification sections 5.3 and 5.4, and the model, give CMD_ERR_IDLE
+       and CMD_OK. Each wrongly refused add is followed by a remove that
+       brings the block and the model to the same state, and that remove
+       answers CMD_ERR_IDLE where the model gives CMD_OK. Every offset from
+       v - 2 to v + 10 is reached by both commands, the answers at v - 2 to
+       v are as specified, and the random commands between the rounds match
+       the model. The command unit learns that the removal has ended only
+       when the sequencer applies the post-grant event.
    * - Starvation alarm limits
      - The age count follows the decision timeline, and the tenant taken by
        a decision leaves its class's count at the decision. The sequencer
@@ -316,17 +341,21 @@ fails for the reason given here and on nothing else.
        both, the class is listed by a refill outcome that the sequencer
        applies well after its cycle, behind a burst of class-3 new backlogs
        or a full grant FIFO, and the alarm rises only when the listing is
-       applied. The expected alarm cycle comes from the grants and the
-       listing rules, and CLASS_STATUS is read about every four cycles, so
-       the check holds ALARM to that bracket and ERR_STARVATION to the cycle
-       through irq.
+       applied. The expected alarm cycle comes from the grants, the listing
+       rules and the pause inputs. CLASS_STATUS and ERR_STATUS are read in
+       turn, every read from the due cycle on that still shows the alarm
+       clear fails, and so does irq, which must rise one cycle after
+       ERR_STARVATION is set. In make test-top-alarm-alone and make
+       test-top-alarm-passed-over the alarm has not risen when the watch
+       ends, 343 and 200 cycles after it was due.
    * - test-top-alarm-new-backlog
      - Fails, because the alarm learns a class's listing only when the
        sequencer applies it (row "Starvation alarm limits"). Class 1 is
        listed by the first backlog of its only flow, which becomes visible
        behind 32 new backlogs of class 3 while eight tenants of class 0
        are served, and the alarm that is due 60 cycles after the listing
-       rises about 650 cycles late.
+       rises about 650 cycles late, so the reads of ALARM and ERR_STARVATION
+       in between fail, and so does irq.
    * - Reference model, buckets of tenants that are not shaped
      - The model neither fills nor charges the bucket of a tenant whose rate
        is zero, and keeps tenant and class tokens wider than the RTL, so they

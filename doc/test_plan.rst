@@ -729,13 +729,14 @@ test-top-move-rebase        A runner flow takes its tenant's virtual time far
 test-top-lag-remove         400 flows of tenant 9, paced at 40 bytes/ns in
                             paused class 2, get one frame each as fast as
                             evt_ready takes them. 255 cycles after the first
-                            is accepted, an idle flow of tenant 10 is removed
-                            with the command queue empty, and 15 more behind
-                            it. Each result must be posted within 256 cycles
-                            of its effect cycle, and the first remove must
-                            take effect N_VIS cycles after its doorbell (fails
-                            unless 200 of the new backlogs are visible by that
-                            effect cycle)
+                            is accepted, idle flow 500 of tenant 10 is removed
+                            with the command queue empty, and flows 501 to
+                            515 follow one at a time, each rung once the
+                            result before it has been read. Each result must
+                            be posted within 256 cycles of its effect cycle,
+                            and each remove must take effect N_VIS cycles
+                            after its doorbell (fails unless 200 of the new
+                            backlogs are visible by the first effect cycle)
 test-top-lag-effect         The same with 160 paced flows, while flow weights,
                             adds and tenant weights of tenant 10 are rung one
                             at a time, each after the result of the one before
@@ -743,18 +744,20 @@ test-top-lag-effect         The same with 160 paced flows, while flow weights,
                             after its doorbell (fails unless 20 of them fall
                             from the first new backlog's visibility to 2,000
                             cycles after the last)
-test-top-pending-end        Flow 5 granted alone and removed while its
-                            post-grant event is held 300 cycles. The event,
-                            with EMPTY, is let go, and a move or an add of the
-                            flow is rung from 4 cycles before to 30 cycles
-                            after. Up to the event's visibility cycle the move
-                            must answer CMD_ERR_NOT_READY and the add
-                            CMD_ERR_NOT_IDLE, and from the cycle after it
-                            CMD_ERR_IDLE and CMD_OK. A wrong refusal of the
-                            add ends the rounds (fails unless three moves and
-                            three adds, or the add that ends the rounds, take
-                            effect 1 to 16 cycles after the event's
-                            visibility)
+test-top-pending-end        Flow 5 of tenant 1 granted a 100-byte frame alone
+                            and removed while its post-grant event is held,
+                            then one to three random commands on idle flows
+                            of tenant 2 and on flow 5. The event, with EMPTY,
+                            is let go, and a move or an add of the flow is
+                            aimed so that its effect cycle falls from 2
+                            cycles before to 10 cycles after the event's
+                            visibility cycle v. Up to v the move must answer
+                            CMD_ERR_NOT_READY and the add CMD_ERR_NOT_IDLE,
+                            and from v + 1 CMD_ERR_IDLE and CMD_OK, and every
+                            status must match the model. An add answered
+                            otherwise is followed by a remove, so that every
+                            round starts alike (fails unless each offset is
+                            reached by both commands)
 test-top-rate-in-service    Unpaced flow 200 of tenant 20 granted 1,724 bytes
                             with its post-grant event held 600 cycles, then
                             given a pacing rate of 2 ns a byte (16 ns a byte
@@ -858,9 +861,11 @@ test-top-paced-removed-listed   A flow paced at 40 bytes/ns, listed by its
                                 release behind an unpaced committed head in
                                 paused class 0, is removed. An unflagged event
                                 for it, visible 0 to 4 cycles after E, is
-                                dropped with ERR_EVT_FLOW and counted. A second
-                                phase on a fresh tenant does the same with a
-                                post-grant event with a length
+                                dropped with ERR_EVT_FLOW and counted, and so
+                                is a second one once the first is checked.
+                                Further phases on fresh tenants do the same
+                                with post-grant events with a length and with
+                                EMPTY
 test-top-paced-removed-head     The same for a paced committed head made head by
                                 its release, with an unpaced flow listed behind
                                 it
@@ -875,11 +880,13 @@ test-top-alarm-new-backlog      Class 1 listed by the first backlog of its only
 
 In the two alarm tests the expected cycle is derived from the listings of
 class 1 (the visibility cycle of the input that lists a tenant up to its
-decision) and the decision cycles of the grants, and each fails unless the
-count that reaches the limit starts at the refill outcome. CLASS_STATUS is
-read back to back, about every 4 cycles, so ALARM is checked to within that
-interval, and irq checks ERR_STARVATION to the cycle. The limit is written
-only after the class's last decision before the outcome.
+decision), the decision cycles of the grants and the pause inputs, and each
+fails unless the count that reaches the limit starts at the refill outcome.
+CLASS_STATUS and ERR_STATUS are read in turn, back to back, and every value
+read must match the alarm state of the cycle that it returns, so ALARM and
+ERR_STARVATION are each checked to within about 6 cycles, and irq checks
+ERR_STARVATION to the cycle. The limit is written only after the class's
+last decision before the outcome.
 
 In the three tests of paced flows freed while backlogged, each phase first
 aims a NOP with an unflagged event for the unpaced flow, which must be
@@ -889,10 +896,10 @@ specification section 6.8 at the reset increment, and every event is visible
 0 to 4 cycles after E. Each phase is tried up to three times on a fresh
 tenant, and the test fails unless both phases are reached. The events are
 checked against the state at their own visibility cycles, so a try that
-misses still checks its events. test-top-alarm-new-backlog derives the
-alarm cycle as the other alarm tests do, and fails unless the count that
-reaches the limit starts at the victim's first backlog and class 0 is decided
-while class 1 waits.
+misses still checks its events. test-top-alarm-new-backlog derives and
+checks the alarm cycle as the other alarm tests do, and fails unless the
+count that reaches the limit starts at the victim's first backlog and class
+0 is decided while class 1 waits.
 
 The tests of release times while the scheduler applies its inputs behind the
 clock are listed in the following table. Each compares every grant with the
@@ -934,6 +941,21 @@ test-top-release-lag-slew      Eight tenants of classes 0 to 3, each with a
                                time (fails unless the first decision of class
                                7, possible before the first write, waits until
                                after the 17th is offered)
+test-top-release-event-load    Tenants 0 to 62 of class 1 with 64 flows each,
+                               every fourth paced at 2, 4 or 8 bytes/ns, and
+                               tenant 63 of class 0 with four flows paced at
+                               0.05 to 0.08 bytes/ns, each granted once and
+                               left waiting in the release list. Two frames of
+                               1,500 bytes are then queued for every class-1
+                               flow, and their 4,032 unflagged events are
+                               offered one a cycle, with the post-grant events
+                               of class 1 held until the last is taken, and
+                               class 1 runs on for 6,000 cycles after the slow
+                               flows are decided. Every release is checked
+                               against the release bound, and the bound must
+                               be applied to at least four decisions (fails
+                               unless every slow flow falls due while the
+                               burst is taken)
 ============================== =================================================
 
 4.2 Random tests

@@ -67,6 +67,14 @@ test-top-release-lag-push: $(PACING_TOP_TB)
 test-top-release-lag-slew: $(PACING_TOP_TB)
 	$(call top_run,reduced,release_lag_slew,obsidian,421)
 
+# Releases of four slow flows of class 0 while 4,032 new backlogs of class 1
+# are offered one a cycle
+.PHONY: test-top-release-event-load
+TESTS += test-top-release-event-load
+
+test-top-release-event-load: $(PACING_TOP_TB)
+	$(call top_run,reduced,release_event_load,pumice,431)
+
 # ----------------------------------------------------------------------------
 # Rate with a paced share of the flows
 # ----------------------------------------------------------------------------

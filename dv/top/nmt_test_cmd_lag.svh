@@ -128,6 +128,9 @@ class nmt_cmd_lag_base extends nmt_cmd_test_base;
                            expected.what, ": status"});
       nmt_tb_log::check(effect > last_effect, $sformatf(
                         "%s: effect cycle %0d not after %0d", expected.what, effect, last_effect));
+      nmt_tb_log::check(effect >= timing.accepted + longint'(N_VIS), $sformatf(
+                        "%s: accepted in cycle %0d, effect cycle %0d before %0d", expected.what,
+                        timing.accepted, effect, timing.accepted + longint'(N_VIS)));
       if (timing.exact)
         nmt_tb_log::check(effect == timing.accepted + longint'(N_VIS), $sformatf(
                           "%s: accepted in cycle %0d with the command queue empty and every earlier result read, effect cycle %0d, expected %0d",
@@ -202,6 +205,18 @@ class nmt_cmd_lag_base extends nmt_cmd_test_base;
     drain(64 * paced_flows * 2 + 20_000, "paced frames after the resume");
   endtask
 
+  // Error bits against the model and the refusals against CNT_REFUSED, once
+  // every result has been read
+  task automatic model_checks();
+    reg_data_t value;
+    consume_grants();
+    env.master.read_ok(REG_ERR_STATUS, value);
+    nmt_tb_log::check_eq(64'(value), 64'(env.scoreboard.model_error_bits()),
+                         "ERR_STATUS against the model");
+    env.master.read_ok(REG_CNT_REFUSED, value);
+    nmt_tb_log::check_eq(64'(value), 64'(refused_commands), "CNT_REFUSED against the results");
+  endtask
+
 endclass
 
 // ----------------------------------------------------------------------------
@@ -210,9 +225,9 @@ endclass
 // 400 paced flows of a paused class get their first frames at once. 255
 // cycles after the first of those events is accepted, an idle flow of
 // another tenant is removed with the command queue empty, and 15 more idle
-// flows are removed behind it. Every remove must post its result within 256
-// cycles of its effect cycle, and the first must take effect N_VIS cycles
-// after its doorbell.
+// flows are removed behind it, each rung as soon as the result of the one
+// before has been read. Every remove must post its result within 256 cycles
+// of its effect cycle and take effect N_VIS cycles after its doorbell.
 class nmt_test_lag_remove extends nmt_cmd_lag_base;
 
   localparam int unsigned FLOWS_IN_BURST = 400;
@@ -236,12 +251,14 @@ class nmt_test_lag_remove extends nmt_cmd_lag_base;
     done.delete();
     start_burst();
 
-    // Removes of the idle flows, the first with the queue empty
+    // Removes of the idle flows, each with the queue empty and the result
+    // before it read
     env.until_cycle(burst_first + REMOVE_AFTER - 2);
-    for (int unsigned k = 0; k < IDLE_FLOWS; k++)
+    for (int unsigned k = 0; k < IDLE_FLOWS; k++) begin
       ring(CMD_REMOVE_FLOW, words(IDLE_FIRST + k), CMD_OK, $sformatf(
            "remove of idle flow %0d", IDLE_FIRST + k), accepted);
-    collect_timed(0);
+      collect_timed(0);
+    end
     finish_burst();
 
     // Reach: the first remove took effect with the burst being applied
@@ -257,6 +274,7 @@ class nmt_test_lag_remove extends nmt_cmd_lag_base;
                       visible, VISIBLE_LEAST));
 
     resume_and_drain();
+    model_checks();
     close_checks(1'b1);
   endtask
 
@@ -353,6 +371,7 @@ class nmt_test_lag_effect extends nmt_cmd_lag_base;
                       in_window, IN_WINDOW_LEAST));
 
     resume_and_drain();
+    model_checks();
     close_checks(1'b1);
   endtask
 

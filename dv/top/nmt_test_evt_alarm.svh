@@ -11,9 +11,11 @@
 // is enabled, unpaused, unshaped and far below its in-flight limit, so it
 // may take part exactly while one of its tenants is listed and the block
 // enable is seen. Each tenant is listed from the visibility cycle of the
-// input that lists it to its decision cycle, taken from gnt_time. ALARM and
-// ERR_STARVATION are set in the cycle after the count reaches the limit,
-// and irq follows one cycle later (sections 4.4, 4.6 and 9.4).
+// input that lists it to its decision cycle, taken from gnt_time, and
+// while its pause is not seen. ALARM and ERR_STARVATION are set in the
+// cycle after the count reaches the limit, and irq follows one cycle later
+// (sections 4.4, 4.6 and 9.4). Both registers are polled in turn, and every
+// value read is checked against the cycle it belongs to.
 class nmt_alarm_base extends nmt_cmd_test_base;
 
   typedef struct {
@@ -22,8 +24,17 @@ class nmt_alarm_base extends nmt_cmd_test_base;
     string  what;
   } listing_t;
 
-  listing_t listings[$];
-  longint   enable_seen = -1;
+  typedef struct {
+    longint    cycle;
+    bit        class_status;
+    reg_data_t value;
+  } alarm_read_t;
+
+  listing_t           listings[$];
+  longint             enable_seen = -1;
+  alarm_read_t        alarm_reads[$];
+  longint             xoff_cycle[$];
+  logic [CLASSES-1:0] xoff_value[$];
 
   // Idle flows that get their first frame all at once, so that the block
   // has a burst of new backlogs to apply around a listing of the class
@@ -65,6 +76,28 @@ class nmt_alarm_base extends nmt_cmd_test_base;
     listings.push_back('{from: from, ended: ended, what: what});
   endfunction
 
+  // Pause inputs as driven, each with the cycle whose ending edge samples
+  // it. A class's pause is seen N_XOFF cycles later.
+  task automatic start_pause_log();
+    xoff_cycle.delete();
+    xoff_value.delete();
+    fork
+      forever begin
+        @(env.sys.cb);
+        if (xoff_value.size() == 0 || env.sys.xoff != xoff_value[$]) begin
+          xoff_cycle.push_back(env.cycle_now());
+          xoff_value.push_back(env.sys.xoff);
+        end
+      end
+    join_none
+  endtask
+
+  function bit pause_seen(int unsigned cls, longint cycle);
+    bit seen = 1'b0;
+    foreach (xoff_cycle[i]) if (xoff_cycle[i] + longint'(N_XOFF) <= cycle) seen = xoff_value[i][cls];
+    return seen;
+  endfunction
+
   function bit decided_in(int unsigned cls, longint cycle);
     foreach (env.monitor.grants[i])
       if (env.monitor.grants[i].cls == cls && decision_of(env.monitor.grants[i]) == cycle)
@@ -83,7 +116,7 @@ class nmt_alarm_base extends nmt_cmd_test_base;
     span_start = -1;
     span_what  = "";
     for (longint n = first; n <= last; n++) begin
-      may = enable_seen >= 0 && n >= enable_seen;
+      may = enable_seen >= 0 && n >= enable_seen && !pause_seen(cls, n);
       if (may) begin
         may = 1'b0;
         foreach (listings[i])
@@ -106,6 +139,80 @@ class nmt_alarm_base extends nmt_cmd_test_base;
     end
   endfunction
 
+  // Reads CLASS_STATUS and ERR_STATUS in turn, back to back, and keeps every
+  // value with the cycle it belongs to, until both show the alarm or the
+  // last cycle has passed. ALARM rose in a cycle r with clear_seen < r <=
+  // set_seen.
+  task automatic poll_alarm(int unsigned cls, longint last_cycle, output longint clear_seen,
+                            output longint set_seen);
+    axil_result_t result;
+    longint cycle;
+    bit class_turn;
+    bit error_set;
+    clear_seen = -1;
+    set_seen   = -1;
+    class_turn = 1'b1;
+    error_set  = 1'b0;
+    alarm_reads.delete();
+    env.watchdog.expect_progress("alarm watch", int'(last_cycle - env.cycle_now()) + 2000);
+    while (env.cycle_now() < last_cycle && !(set_seen >= 0 && error_set)) begin
+      raw_read(class_turn ? class_reg(cls, CLASS_STATUS) : REG_ERR_STATUS, 0, 0, result);
+      if (!result.done) return;
+      cycle = env.cycle_of(result.addr_edge) + 1;
+      alarm_reads.push_back('{cycle: cycle, class_status: class_turn, value: result.data});
+      if (class_turn && result.data[1] && set_seen < 0) set_seen = cycle;
+      if (class_turn && !result.data[1] && set_seen < 0) clear_seen = cycle;
+      if (!class_turn && result.data[ERR_STARVATION]) error_set = 1'b1;
+      class_turn = !class_turn;
+    end
+  endtask
+
+  // Every polled value of ALARM and ERR_STARVATION must read zero before the
+  // due cycle and one from it on, and each register must have been read on
+  // both sides of it
+  function void check_alarm_reads(int unsigned cls, longint due);
+    string names[2] = '{"CLASS_STATUS.ALARM", "ERR_STATUS.ERR_STARVATION"};
+    int unsigned reads[2];
+    int unsigned wrong[2];
+    bit read_before[2];
+    bit read_after[2];
+    longint first_cycle[2];
+    bit first_value[2];
+    int k;
+    bit observed;
+    for (int r = 0; r < 2; r++) begin
+      reads[r]  = 0;
+      wrong[r]  = 0;
+      read_before[r] = 1'b0;
+      read_after[r]  = 1'b0;
+      first_cycle[r] = -1;
+      first_value[r] = 1'b0;
+    end
+    foreach (alarm_reads[i]) begin
+      k = alarm_reads[i].class_status ? 0 : 1;
+      observed = alarm_reads[i].class_status ? alarm_reads[i].value[1] :
+          alarm_reads[i].value[ERR_STARVATION];
+      reads[k]++;
+      if (alarm_reads[i].cycle < due) read_before[k] = 1'b1;
+      else read_after[k] = 1'b1;
+      if (observed != (alarm_reads[i].cycle >= due)) begin
+        if (wrong[k] == 0) begin
+          first_cycle[k] = alarm_reads[i].cycle;
+          first_value[k] = observed;
+        end
+        wrong[k]++;
+      end
+    end
+    for (int r = 0; r < 2; r++) begin
+      nmt_tb_log::check(wrong[r] == 0, $sformatf(
+                        "class %0d: %s wrong in %0d of %0d reads, the first in cycle %0d reading %0d, alarm due in cycle %0d",
+                        cls, names[r], wrong[r], reads[r], first_cycle[r], first_value[r], due));
+      nmt_tb_log::check(read_before[r] && read_after[r], $sformatf(
+                        "class %0d: %s not read on both sides of the due cycle %0d", cls,
+                        names[r], due));
+    end
+  endfunction
+
   // Reads CLASS_STATUS back to back over the window, then checks the alarm
   // against the cycle derived from the listings and the grants, counted from
   // a cycle in which the count is known to be zero. The reads bracket the
@@ -122,7 +229,7 @@ class nmt_alarm_base extends nmt_cmd_test_base;
     longint effect;
 
     env.until_cycle(watch_from);
-    watch_alarm(cls, watch_to, clear_seen, set_seen);
+    poll_alarm(cls, watch_to, clear_seen, set_seen);
     nmt_tb_log::check(set_seen >= 0, $sformatf("class %0d: alarm not set by cycle %0d", cls,
                                                watch_to));
 
@@ -144,6 +251,7 @@ class nmt_alarm_base extends nmt_cmd_test_base;
     nmt_tb_log::check(clear_seen >= 0 && clear_seen < due && due <= set_seen, $sformatf(
                       "class %0d: alarm due in cycle %0d, read clear in %0d and set in %0d", cls,
                       due, clear_seen, set_seen));
+    check_alarm_reads(cls, due);
     check_irq_edge(due + 1, 1'b1, $sformatf("class %0d: irq from ERR_STARVATION", cls));
     env.master.read_ok(REG_ERR_STATUS, value);
     nmt_tb_log::check_eq(64'(value), 64'(1 << ERR_STARVATION), "ERR_STATUS after the alarm");
@@ -193,6 +301,7 @@ class nmt_test_alarm_passed_over extends nmt_alarm_base;
 
     error_limit_from_plusargs();
     bring_up();
+    start_pause_log();
     first_tenant = env.rng.below(TENANTS - FLOOD_TENANTS - 1 - LOW_TENANTS - LOAD_TENANTS);
     first_flow   = env.rng.below((FLOWS - FLOOD_FLOWS - 64) / 16) * 16;
     victim       = first_tenant + FLOOD_TENANTS;
@@ -335,6 +444,7 @@ class nmt_test_alarm_alone extends nmt_alarm_base;
 
     error_limit_from_plusargs();
     bring_up();
+    start_pause_log();
     first_tenant  = env.rng.below(TENANTS - 2 * PROBE_TENANTS - 1 - LOAD_TENANTS);
     filler_tenant = first_tenant + PROBE_TENANTS;
     victim        = first_tenant + 2 * PROBE_TENANTS;
@@ -434,7 +544,7 @@ class nmt_test_alarm_alone extends nmt_alarm_base;
 
     due = -1;
     watch_to = from + longint'(N_REFILL) + longint'(LIMIT) + 300;
-    watch_alarm(1, watch_to, clear_seen, set_seen);
+    poll_alarm(1, watch_to, clear_seen, set_seen);
     nmt_tb_log::check(set_seen >= 0, "class 1: alarm not set");
     env.dma.pattern = READY_ALWAYS;
     env.watchdog.expect_progress("grants after the window", 4000);
@@ -486,6 +596,7 @@ class nmt_test_alarm_alone extends nmt_alarm_base;
     nmt_tb_log::check(clear_seen >= 0 && clear_seen < due && due <= set_seen, $sformatf(
                       "class 1: alarm due in cycle %0d, read clear in %0d and set in %0d", due,
                       clear_seen, set_seen));
+    check_alarm_reads(1, due);
     check_irq_edge(due + 1, 1'b1, "class 1: irq from ERR_STARVATION");
     env.master.read_ok(REG_ERR_STATUS, value);
     nmt_tb_log::check_eq(64'(value), 64'(1 << ERR_STARVATION), "ERR_STATUS after the alarm");

@@ -65,6 +65,7 @@ class nmt_test_alarm_backlog extends nmt_alarm_base;
 
     error_limit_from_plusargs();
     bring_up();
+    start_pause_log();
     first_tenant = env.rng.below(TENANTS - BUSY_TENANTS - 1 - LOAD_TENANTS);
     first_flow   = env.rng.below((FLOWS - 2 * BUSY_TENANTS - 1 - LOAD_FLOWS) / 16) * 16;
     victim       = first_tenant + BUSY_TENANTS;
@@ -92,7 +93,7 @@ class nmt_test_alarm_backlog extends nmt_alarm_base;
     visible = accepted + longint'(N_VIS);
     listed(visible, -1, LISTED_BY);
     watch_to = visible + longint'(LIMIT) + 2000;
-    watch_alarm(1, watch_to, clear_seen, set_seen);
+    poll_alarm(1, watch_to, clear_seen, set_seen);
     nmt_tb_log::check(set_seen >= 0, $sformatf("class 1: alarm not set by cycle %0d", watch_to));
 
     // The victim is served once class 0 stops, which ends its listing
@@ -122,6 +123,7 @@ class nmt_test_alarm_backlog extends nmt_alarm_base;
       nmt_tb_log::check(clear_seen >= 0 && clear_seen < due && due <= set_seen, $sformatf(
                         "class 1: alarm due in cycle %0d, read clear in %0d and set in %0d", due,
                         clear_seen, set_seen));
+      check_alarm_reads(1, due);
       check_irq_edge(due + 1, 1'b1, "class 1: irq from ERR_STARVATION");
     end
     env.master.read_ok(REG_ERR_STATUS, value);

@@ -13,8 +13,10 @@
 // the paced flows at E (Normanton-TM Block Specification, sections 5.4 and
 // 5.6), and an event for each becomes visible in the first cycles after E.
 // It is dropped with ERR_EVT_FLOW and counted in CNT_DROPPED (section 3.2,
-// check 1). Each test has two phases on fresh tenants, with unflagged
-// events and then with post-grant events carrying a length.
+// check 1). Each test has three phases on fresh tenants, with unflagged
+// events, with post-grant events carrying a length and with post-grant
+// events carrying EMPTY. A second event for each freed flow, well after E,
+// must be dropped in the same way.
 class nmt_test_paced_freed extends nmt_cmd_test_base;
 
   typedef enum int {
@@ -34,6 +36,7 @@ class nmt_test_paced_freed extends nmt_cmd_test_base;
   localparam longint OFFSET_FIRST = 0;
   localparam longint OFFSET_LAST = 4;
   localparam int unsigned TRIES = 3;
+  localparam int unsigned PHASES = 3;
   localparam int unsigned DOORBELL_LEAD = 6;
 
   freed_e      kind;
@@ -157,13 +160,48 @@ class nmt_test_paced_freed extends nmt_cmd_test_base;
     read_counter(REG_CNT_DROPPED, expected_dropped, {what, ": CNT_DROPPED"});
   endtask
 
+  // A second event for every freed flow, offered once the first ones have
+  // been checked. Each is dropped with ERR_EVT_FLOW and counted.
+  task automatic later_events(int unsigned probes[$], logic [EVT_FLAGS_W-1:0] flags,
+                              string what);
+    reg_data_t value;
+    int unsigned prior;
+    prior = env.qm.accepted;
+    for (int i = 0; i < probes.size(); i++) env.qm.inject(probes[i], PROBE_LEN, flags);
+    wait_accepted(prior + probes.size(), what);
+    expected_dropped += probes.size();
+    env.cycles(N_VIS + 4);
+    env.master.read_ok(REG_ERR_STATUS, value);
+    nmt_tb_log::check_eq(64'(value & 32'h7), 64'(1 << ERR_EVT_FLOW), {what, ": event error bits"});
+    env.master.write_ok(REG_ERR_STATUS, 32'h7);
+    read_counter(REG_CNT_DROPPED, expected_dropped, {what, ": CNT_DROPPED"});
+  endtask
+
   // --------------------------------------------------------------------------
   // One phase
   // --------------------------------------------------------------------------
+  // Event flags and name of each phase
+  function string phase_label(int unsigned index);
+    case (index)
+      0: return "unflagged events";
+      1: return "post-grant events";
+      default: return "post-grant EMPTY events";
+    endcase
+  endfunction
+
+  function logic [EVT_FLAGS_W-1:0] phase_flags(int unsigned index);
+    case (index)
+      0: return 2'b00;
+      1: return 2'b01;
+      default: return 2'b11;
+    endcase
+  endfunction
+
   // Fresh tenant and flows, backlog, an aimed NOP that calibrates the aim
   // with an unflagged event for the unpaced flow (coalesced), then the
   // command with the probes. Returns whether every probe fell in the window.
-  task automatic phase(logic [EVT_FLAGS_W-1:0] flags, string label, output bit reached);
+  task automatic phase(int unsigned index, output bit reached);
+    logic [EVT_FLAGS_W-1:0] flags;
     int unsigned tenant;
     int unsigned unpaced;
     int unsigned paced;
@@ -182,7 +220,8 @@ class nmt_test_paced_freed extends nmt_cmd_test_base;
     paced   = next_flow + 1;
     second  = next_flow + 2;
     next_flow += 4;
-    what = $sformatf("%s, %s, tenant %0d", kind.name(), label, tenant);
+    flags = phase_flags(index);
+    what = $sformatf("%s, %s, tenant %0d", kind.name(), phase_label(index), tenant);
     env.watchdog.expect_progress(what, 20_000);
 
     configure(tenant, 0, INV_WEIGHT_ONE, scenario_sigma(3 * scenario_weight(INV_WEIGHT_ONE)),
@@ -230,6 +269,7 @@ class nmt_test_paced_freed extends nmt_cmd_test_base;
     foreach (probes[i]) qm_forget(probes[i]);
     if (kind == FREED_FLUSH) qm_forget(unpaced);
     check_events(offsets, flags, 1'b1, what);
+    later_events(probes, flags, {what, ": later events"});
 
     // Case reached: every paced flow out of the release list before E and
     // every probe visible in the window after E
@@ -251,31 +291,29 @@ class nmt_test_paced_freed extends nmt_cmd_test_base;
     bit reached;
     int unsigned tries;
     reg_data_t value;
-    string labels[2] = '{"unflagged events", "post-grant events"};
-    logic [EVT_FLAGS_W-1:0] flags[2] = '{2'b00, 2'b01};
 
     error_limit_from_plusargs();
     bring_up();
-    next_tenant    = env.rng.below(TENANTS - 2 * TRIES - 1);
-    next_flow      = env.rng.below((FLOWS - 8 * TRIES - 4) / 4) * 4;
-    closing_tenant = next_tenant + 2 * TRIES;
-    closing_flow   = next_flow + 8 * TRIES;
-    set_class_sigma(0, scenario_sigma(longint'(2 * TRIES) * scenario_weight(INV_WEIGHT_ONE)));
+    next_tenant    = env.rng.below(TENANTS - PHASES * TRIES - 1);
+    next_flow      = env.rng.below((FLOWS - 4 * PHASES * TRIES - 4) / 4) * 4;
+    closing_tenant = next_tenant + PHASES * TRIES;
+    closing_flow   = next_flow + 4 * PHASES * TRIES;
+    set_class_sigma(0, scenario_sigma(longint'(PHASES * TRIES) * scenario_weight(INV_WEIGHT_ONE)));
     set_class_sigma(1, scenario_sigma(scenario_weight(INV_WEIGHT_ONE)));
     setup_tenant(closing_tenant, 1, INV_WEIGHT_ONE, '{closing_flow}, '{INV_WEIGHT_ONE});
     collect();
     set_pause(0, 1'b1);
     enable(1'b1);
 
-    foreach (flags[p]) begin
+    for (int unsigned p = 0; p < PHASES; p++) begin
       tries = 0;
       do begin
-        phase(flags[p], labels[p], reached);
+        phase(p, reached);
         tries++;
       end while (!reached && tries < TRIES);
       nmt_tb_log::check(reached, $sformatf(
                         "%s, %s: case not reached in %0d tries (event %0d to %0d cycles after E)",
-                        kind.name(), labels[p], tries, OFFSET_FIRST, OFFSET_LAST));
+                        kind.name(), phase_label(p), tries, OFFSET_FIRST, OFFSET_LAST));
     end
 
     // Every frame left is granted as the model gives, and a last grant

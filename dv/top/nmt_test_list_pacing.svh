@@ -7,6 +7,7 @@
 `include "nmt_test_pace_release.svh"
 `include "nmt_test_pace_random.svh"
 `include "nmt_test_release_lag.svh"
+`include "nmt_test_release_load.svh"
 
 function automatic nmt_test_base nmt_test_create_pacing(string name, nmt_tb_env env);
   nmt_test_pace_alone      alone;
@@ -22,6 +23,7 @@ function automatic nmt_test_base nmt_test_create_pacing(string name, nmt_tb_env 
   nmt_test_release_lag_burst lag_burst;
   nmt_test_release_lag_push  lag_push;
   nmt_test_release_lag_slew  lag_slew;
+  nmt_test_release_event_load event_load;
   case (name)
     "pace_alone": begin
       alone = new(env);
@@ -74,6 +76,10 @@ function automatic nmt_test_base nmt_test_create_pacing(string name, nmt_tb_env 
     "release_lag_slew": begin
       lag_slew = new(env);
       return lag_slew;
+    end
+    "release_event_load": begin
+      event_load = new(env);
+      return event_load;
     end
     default: return null;
   endcase
