@@ -152,22 +152,9 @@ KNOWN_REASON_test-release-engine-group    := [0-9]+ burst entries not accepted b
 KNOWN_REASON_test-release-engine-tenant   := expected release of 1:[0-9]+, none seen|[0-9]+ releases presented late|[0-9]+ entries never released
 KNOWN_REASON_test-olist-slot-stream                := $(OLIST_SLOT_REASON)
 KNOWN_REASON_test-olist-narrow-slot-stream         := $(OLIST_SLOT_REASON)
-KNOWN_REASON_test-olist-bound-slot                 := $(OLIST_REACH_REASON)
-KNOWN_REASON_test-olist-narrow-bound-slot          := $(OLIST_REACH_REASON)
-KNOWN_REASON_test-olist-extract-option-slot        := $(OLIST_REACH_REASON)
-KNOWN_REASON_test-olist-narrow-extract-option-slot := $(OLIST_REACH_REASON)
-KNOWN_REASON_test-olist-freed-slot                 := $(OLIST_REACH_REASON)
-KNOWN_REASON_test-olist-narrow-freed-slot          := $(OLIST_REACH_REASON)
-KNOWN_REASON_test-olist-two-winners-slot           := $(OLIST_REACH_REASON)
-KNOWN_REASON_test-olist-narrow-two-winners-slot    := $(OLIST_REACH_REASON)
-KNOWN_REASON_test-olist-pushed-split-slot          := $(OLIST_REACH_REASON)
-KNOWN_REASON_test-olist-narrow-pushed-split-slot   := $(OLIST_REACH_REASON)
-KNOWN_REASON_test-olist-fixup-slot                 := $(OLIST_REACH_REASON)
-KNOWN_REASON_test-olist-narrow-fixup-slot          := $(OLIST_REACH_REASON)
-KNOWN_REASON_test-olist-moved-extract-slot         := $(OLIST_REACH_REASON)
-KNOWN_REASON_test-olist-narrow-moved-extract-slot  := $(OLIST_REACH_REASON)
-KNOWN_REASON_test-olist-dirty-stream-slot          := $(OLIST_REACH_REASON)
-KNOWN_REASON_test-olist-narrow-dirty-stream-slot   := $(OLIST_REACH_REASON)
+# Every listed engine test with a reach check fails on its reach alone
+OLIST_REACH_KNOWN := $(filter-out %-slot-stream,$(filter test-olist-%-slot,$(KNOWN_FAIL)))
+$(foreach test,$(OLIST_REACH_KNOWN),$(eval KNOWN_REASON_$(test) := $(OLIST_REACH_REASON)))
 
 $(foreach test,$(filter test-olist-%,$(KNOWN_FAIL)), \
   $(eval KNOWN_LOG_$(test) := $(BUILD)/olist/run/$(test:test-olist-%=%).log))
