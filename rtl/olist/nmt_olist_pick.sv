@@ -536,9 +536,8 @@ module nmt_olist_pick
   // --------------------------------------------------------------------------
   // Head before the operation
   // --------------------------------------------------------------------------
-  logic                          head_check;
-  olist_entry_t [    HEAD_N-1:0] old_head;
-  logic         [HEAD_CNT_W-1:0] old_head_count;
+  logic                      head_check;
+  olist_entry_t [HEAD_N-1:0] old_head;
 
   always_comb begin
     row_t   first_row;
@@ -565,11 +564,6 @@ module nmt_olist_pick
         old_head[index] = second_row[IDX_W'(CNT_W'(index)-first_count)];
       end
     end
-    if (in_total < TOTAL_W'(HEAD_N)) begin
-      old_head_count = HEAD_CNT_W'(in_total);
-    end else begin
-      old_head_count = HEAD_CNT_W'(HEAD_N);
-    end
   end
 
   // --------------------------------------------------------------------------
@@ -586,26 +580,25 @@ module nmt_olist_pick
       push_ptr = spill_ptr;
     end
 
-    rec = '0;
-    rec.req = r;
-    rec.lanes = in_lanes;
+    rec            = '0;
+    rec.req        = r;
+    rec.lanes      = in_lanes;
     rec.lane_write = changed;
-    rec.new_valid = new_valid;
-    rec.new_first = insert_new;
-    rec.new_after = in_push_slot;
-    rec.new_ptr = alloc_ptr;
-    rec.respond = !repair;
-    rec.status = status;
-    rec.entry = rsp_entry;
-    rec.key = rsp_key;
-    rec.bound_won = bound_won;
+    rec.new_valid  = new_valid;
+    rec.new_first  = insert_new;
+    rec.new_after  = in_push_slot;
+    rec.new_ptr    = alloc_ptr;
+    rec.respond    = !repair;
+    rec.status     = status;
+    rec.entry      = rsp_entry;
+    rec.key        = rsp_key;
+    rec.bound_won  = bound_won;
     rec.ext_status = ext_status;
-    rec.ext_entry = ext_entry;
-    rec.total          = in_total - TOTAL_W'(ext_found) - TOTAL_W'(take_winner) -
-        TOTAL_W'(head_removal) + TOTAL_W'(inserting);
+    rec.ext_entry  = ext_entry;
+    rec.inserted   = inserting;
+    rec.removed    = 2'(ext_found) + 2'(take_winner) + 2'(head_removal);
     rec.head_check = head_check && !repair;
-    rec.old_head = old_head;
-    rec.old_head_count = old_head_count;
+    rec.old_head   = old_head;
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       rec.lane_count[lane] = edited_count[lane];
       rec.lane_freed[lane] = changed[lane] && edited_count[lane] == '0;
