@@ -130,7 +130,8 @@ fails for the reason given here and on nothing else.
        release due then is decided after the last of them, so the lateness
        grows with the burst. With 4,032 new backlogs offered at one per
        cycle, a paced flow of another class released during them is decided
-       140,140 cycles past the bound. In rate-top-paced, which offers one
+       144,654 cycles past the bound (make
+       known-test-top-release-event-load). In rate-top-paced, which offers one
        event per cycle as the rate target does, the bound applies to one
        release, 111,789 cycles late. test-top-release-lag-push and
        test-top-release-lag-slew are late for the same reason, with bursts
