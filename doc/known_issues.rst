@@ -462,20 +462,22 @@ fails for the reason given here and on nothing else.
        are not timed, because make synth-unit-release does not hold them.
    * - List engine rate
      - Missed. make rate-olist measures 0.166 operations per cycle for
-       the mixed-weight stream and 0.167 for the clamp-heavy stream on
-       one parent against 0.5, 0.865 over 64 parents against 1.0, and
+       the mixed-weight stream and 0.500 for the clamp-heavy stream on
+       one parent against 0.5, 0.982 over 64 parents against 1.0, and
        0.111 for the one-parent stream with both decision options,
-       with perf_hazard_stall at 40,325, 39,994, 2,375 and 63,945,
-       perf_bank_stall at 61, 0, 0 and 4,730, and
-       perf_replay at zero over the 8,000 operations of each stream. The
-       operations of one parent share its held descriptor, but only one of
-       them is in the stages D to W at a time (section 7.1 of the
-       Normanton-TM Ordered-List Engine specification), so one parent takes
-       six cycles per operation and more when a repair follows.
-       Over 64 parents a second request that meets a busy parent while the
-       one parking register is taken holds the port. The dirty
-       sublists, forwarded rows, write buffer and kept minimums of section 6
-       that let operations on one parent run one slot apart are not built.
+       with perf_hazard_stall at 40,325, 7,998, 144 and 63,880,
+       perf_bank_stall at 61, 0, 0 and 4,361, and
+       perf_replay at zero over the 8,000 operations of each stream.
+       Operations on one parent start one slot apart only while the parent
+       holds one sublist that none of the operations in flight can fill or
+       empty (section 7 of the Normanton-TM Ordered-List Engine
+       specification). Otherwise one of them is in the stages D to W at a
+       time, so one parent takes six cycles per operation and more when a
+       repair follows. Over 64 parents a second request that meets a busy
+       parent while the one parking register is taken holds the port. The
+       dirty sublists, kept minimums, freed-sublist hold and moved ids of
+       section 6 that let operations on a parent of several sublists run
+       one slot apart are not built.
    * - List engine borrows by repair
      - A removal that leaves a full sublist partly full next to a partly
        full one does not borrow in its own pass. A repair operation on the

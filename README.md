@@ -27,7 +27,8 @@ pacing and tenant shaping through the release list. The main path is exact
 but slow: the scheduler applies commands, refill outcomes and decisions in
 logical order, with events and refills in units beside it, and the list
 engine runs its pipeline of stages A to W without sending any operation
-back, but does not yet overlap operations on one parent. The real-time
+back, and overlaps operations on one parent only while that parent holds a
+single sublist that they cannot fill or empty. The real-time
 scheduler that replaces the sequencer is specified cycle by cycle in
 `doc/scheduler.rst` and is not built yet, apart from its class pending set
 and the bound-entry deferral test.
@@ -40,7 +41,7 @@ and every missed target.
 | nmt_sched | Built, in the top; logical-order sequencer with an event lane and a refill unit beside it (the real-time paths of the scheduler design are not built) |
 | nmt_sched_pending | Class pending set, in the top; each class decision carries the best pending tenant of its class, and gives its slot to a plain push of an older pending tenant of equal rank |
 | nmt_ctl | Built, in the top; every command has its effect (in the scheduler's command job, and for a flow moved in service or waiting at its post-grant event or release in the event lane) |
-| nmt_olist, nmt_pool | Built, in the top as flow and tenant lists and in the release list, own testbench against a C sorted-list model and SymbiYosys proofs at small sizes; stages A to W with up to six compare lanes, row edits by masks, PUSH_DEQ, the bound entry and the EXTRACT option in one pass, borrows by a repair operation, nothing sent back; operations on one parent do not overlap yet |
+| nmt_olist, nmt_pool | Built, in the top as flow and tenant lists and in the release list, own testbench against a C sorted-list model and SymbiYosys proofs at small sizes; stages A to W with up to six compare lanes, row edits by masks, PUSH_DEQ, the bound entry and the EXTRACT option in one pass, borrows by a repair operation, nothing sent back; operations on one parent overlap only while it holds one sublist that they cannot fill or empty |
 | nmt_release | Built, in the top, own testbench |
 | nmt_csr, nmt_root, nmt_flowtab | Built, in the top, unit tests |
 | nmt_vtime, nmt_shaper | Built with several request ports, one used in the top, unit tests |
@@ -93,8 +94,8 @@ slot for the block.
 | Decisions per slot, 64 backlogged tenants in class 0, or over classes 0 to 3, engine model | `make test-top-one-per-slot` | 0.0238 and 0.0240, 9,792 and 9,790 of 10,031 slots without a decision, 5,907 and 5,892 of them explained by the counters, target 1.0 missed |
 | Block grants in a window of coalesced events, 64 flows | `make rate-evt-coalesced` | 346 grants, evt_ready low in 324 cycles |
 | List-engine operations per cycle, one parent, mixed weights | `make rate-olist` | 0.166, target 0.5 missed |
-| List-engine operations per cycle, one parent, clamp-heavy | `make rate-olist` | 0.167, target 0.5 missed |
-| List-engine operations per cycle, 64 parents | `make rate-olist` | 0.865, target 1.0 missed |
+| List-engine operations per cycle, one parent, clamp-heavy | `make rate-olist` | 0.500, target 0.5 met |
+| List-engine operations per cycle, 64 parents | `make rate-olist` | 0.982, target 1.0 missed |
 | List-engine operations per cycle, one parent, both decision options | `make rate-olist` | 0.111, target 0.5 missed; perf_replay zero in every stream |
 | List-engine and pool proofs at small sizes | `make formal` | Pool conservation unbounded passes; the bounded list proofs (35 and 32 steps) reached their 1,800-second limit at step 29 with no counterexample, undecided, so failed (outside CI) |
 | Line and branch coverage of the RTL, reduced build | `make coverage` | 94.9% of lines, 88.5% of branches, target 90% missed (outside CI) |
