@@ -99,7 +99,9 @@ KNOWN_FAIL := test-top-visibility test-top-reset-traffic-paced test-top-reset-sh
               test-olist-pushed-split-slot test-olist-narrow-pushed-split-slot \
               test-olist-fixup-slot test-olist-narrow-fixup-slot \
               test-olist-moved-extract-slot test-olist-narrow-moved-extract-slot \
-              test-olist-dirty-stream-slot test-olist-narrow-dirty-stream-slot
+              test-olist-dirty-stream-slot test-olist-narrow-dirty-stream-slot \
+              test-olist-narrow-emptied-slot test-olist-narrow-emptied-orders-slot \
+              test-olist-narrow-emptied-stream-slot
 KNOWN_FAIL += test-top-paced-removed-listed test-top-paced-removed-head test-top-paced-flushed \
               test-top-alarm-new-backlog
 KNOWN_FAIL += test-top-lag-remove test-top-lag-effect test-top-pending-end

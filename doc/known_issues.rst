@@ -439,6 +439,21 @@ fails for the reason given here and on nothing else.
        pass without the reach check (test-olist-pushed-split,
        test-olist-fixup, test-olist-moved-extract, test-olist-dirty-stream
        and their narrow builds).
+   * - test-olist-narrow-emptied-slot, test-olist-narrow-emptied-orders-slot,
+       test-olist-narrow-emptied-stream-slot
+     - Fail, because operations on one parent do not overlap yet. Their
+       cases are the last removal that empties a one-sublist parent and the
+       PUSH one slot behind it, that PUSH and the EXTRACT of the pushed entry,
+       every two consecutive requests of an order of pushes and removals, and
+       every two consecutive requests of a run of the random stream. No case
+       is reached. The pairs answer 6 cycles apart in the directed test (64
+       cases), 6 to 14 cycles in the orders (352 cases) and 6 to 22 cycles in
+       the stream (3,100 cases), as make known-test-olist-narrow-emptied-slot
+       and its two companions measure. Every response matches the model,
+       every wait raises a stall counter, and perf_replay stays at zero. The
+       same scenarios pass without the reach check
+       (test-olist-narrow-emptied, test-olist-narrow-emptied-orders and
+       test-olist-narrow-emptied-stream).
    * - test-release-engine-group, test-release-engine-tenant
      - Fail. With the list engine RTL the unit takes only part of a
        one-group burst (1,024 flows due in one ns) before its due time,

@@ -257,6 +257,25 @@ test-olist-freed-decision               A DEQ, a DEQ's EXTRACT option or a PUSH_
                                         the next cycle, then a PUSH or PUSH_DEQ one slot later
                                         into the emptied sublist's place
 test-olist-narrow-freed-decision        The same at ``ENTRIES`` = 4 and ``SLOTS`` = 8
+test-olist-narrow-emptied               A one-sublist parent of one to ``ENTRIES`` entries,
+                                        emptied by as many back-to-back removals (DEQ_HEAD,
+                                        EXTRACT and DEQ in turn), then a PUSH, an EXTRACT of
+                                        the pushed entry and a DEQ_HEAD, each one slot behind
+                                        the request before it, at ``ENTRIES`` = 4 and
+                                        ``SLOTS`` = 8
+test-olist-narrow-emptied-orders        Every order of pushes and removals over three and four
+                                        back-to-back requests on a one-sublist parent that
+                                        starts with one or two entries, the removals being
+                                        DEQ_HEAD, EXTRACT, DEQ and PUSH_DEQ in turn, each order
+                                        followed one slot later by an EXTRACT of the entry
+                                        pushed last or a DEQ_HEAD, at ``ENTRIES`` = 4 and
+                                        ``SLOTS`` = 8
+test-olist-narrow-emptied-stream        Runs of one to eight back-to-back requests on one
+                                        parent of at most 2 x ``ENTRIES`` entries, so one to
+                                        three sublists: PUSH, DEQ_HEAD, EXTRACT, DEQ, PUSH_DEQ
+                                        and EXTRACTs of the entry pushed last, leaning toward
+                                        emptying the parent within a run, at ``ENTRIES`` = 4
+                                        and ``SLOTS`` = 8
 ``test-olist-*-waits``                  test-olist-freed, -two-winners, -pushed-split,
                                         -pushed-split-options, -split-borrow, -bound,
                                         -bound-listed and -extract-option on new seeds with
@@ -283,6 +302,11 @@ test-olist-narrow-bound-slot            The same at ``ENTRIES`` = 4 and ``SLOTS`
                                         the removal that needs a fix-up, on the move and the
                                         EXTRACT of the moved entry, and on every two
                                         consecutive requests of the stream
+``test-olist-narrow-emptied*-slot``     test-olist-narrow-emptied, -emptied-orders and
+                                        -emptied-stream on new seeds with the reach check on
+                                        the last removal and the PUSH, on the PUSH and the
+                                        EXTRACT behind it, and on every two consecutive
+                                        requests of an order or of a run
 rate-olist                              Operations per cycle, each with its perf_hazard_stall,
                                         perf_bank_stall and perf_replay counts, for one
                                         parent under the alternating mixed-weight stream,

@@ -2560,6 +2560,262 @@
   endtask
 
   // --------------------------------------------------------------------------
+  // Removals in flight that empty a sublist
+  // --------------------------------------------------------------------------
+  // A shadow of the parent's ids in rank order picks the targets when the
+  // requests are queued, ahead of their acceptance. Every key is eligible to
+  // every decision, so each removal takes the first entry or the named id.
+  int    shadow_ids  [$];
+  int    shadow_ranks[$];
+  int    pair_first  [$];
+  int    pair_second [$];
+  string pair_text   [$];
+
+  function void shadow_insert(input int id, input int rank);
+    int at;
+    at = 0;
+    while (at < shadow_ids.size() && key_le(24'(shadow_ranks[at]), 24'(rank))) at++;
+    shadow_ids.insert(at, id);
+    shadow_ranks.insert(at, rank);
+  endfunction
+
+  function void shadow_remove(input int at);
+    shadow_ids.delete(at);
+    shadow_ranks.delete(at);
+  endfunction
+
+  function request_t shadow_push(input int parent);
+    request_t r;
+    r = make_push(OL_PUSH, parent, window_value(parent), base[parent], 0);
+    shadow_insert(int'(r.id), int'(r.rank));
+    return r;
+  endfunction
+
+  // A removal of kind 0 to 3: DEQ_HEAD, EXTRACT of a listed id, DEQ with an
+  // open key, PUSH_DEQ of an entry ranked after every listed one. On an
+  // empty parent kind 1 names an id that is not listed.
+  function request_t shadow_removal(input int parent, input int kind);
+    request_t r;
+    int       at;
+    int       rank;
+    if (kind == 1 && !LOC_EN) kind = 0;
+    case (kind)
+      0: begin
+        r = make_request(OL_DEQ_HEAD, parent, 0, 0);
+        if (shadow_ids.size() > 0) shadow_remove(0);
+      end
+      1: begin
+        if (shadow_ids.size() == 0) return make_request(OL_EXTRACT, parent, absent_id(), 0);
+        at = int'(rnd(shadow_ids.size()));
+        r  = make_request(OL_EXTRACT, parent, shadow_ids[at], 0);
+        shadow_remove(at);
+      end
+      2: begin
+        r = make_request(OL_DEQ, parent, 0, base[parent] + span);
+        if (shadow_ids.size() > 0) shadow_remove(0);
+      end
+      default: begin
+        rank = (shadow_ids.size() > 0) ? shadow_ranks[shadow_ids.size()-1] + 1 + int'(rnd(16)) :
+            window_value(parent);
+        r = make_push(OL_PUSH_DEQ, parent, rank & KEY_MASK, base[parent], base[parent] + span);
+        shadow_insert(int'(r.id), int'(rank & KEY_MASK));
+        shadow_remove(0);
+      end
+    endcase
+    return r;
+  endfunction
+
+  // The request after the burst, one slot behind its last request: an
+  // EXTRACT of the entry pushed last when one is listed, else a DEQ_HEAD.
+  function request_t shadow_follow(input int parent, input int pushed);
+    int at;
+    at = -1;
+    foreach (shadow_ids[i]) if (shadow_ids[i] == pushed) at = i;
+    if (LOC_EN && at >= 0) begin
+      shadow_remove(at);
+      return make_request(OL_EXTRACT, parent, pushed, 0);
+    end
+    if (shadow_ids.size() > 0) shadow_remove(0);
+    return make_request(OL_DEQ_HEAD, parent, 0, 0);
+  endfunction
+
+  task automatic shadow_empty(input int parent);
+    empty_parent(parent);
+    shadow_ids.delete();
+    shadow_ranks.delete();
+  endtask
+
+  // Directed case. A one-sublist parent holds count entries. count removals
+  // (DEQ_HEAD, EXTRACT, DEQ) empty it back to back, then a PUSH, an EXTRACT of the
+  // pushed entry and a DEQ_HEAD follow one slot apart. Marked pairs are the
+  // last removal and the PUSH, and the PUSH and the EXTRACT.
+  task automatic test_emptied(input int rounds);
+    int       p;
+    int       count;
+    int       pushed;
+    int       first;
+    int       second;
+    int       third;
+    request_t r;
+    back_to_back();
+    for (int round = 0; round < rounds; round++) begin
+      p = round % int'(PARENTS);
+      count = 1 + (round / 4) % int'(ENTRIES);
+      shadow_ids.delete();
+      shadow_ranks.delete();
+      for (int i = 0; i < count; i++) put(DEC, shadow_push(p));
+      wait_quiet();
+
+      for (int i = 0; i < count; i++) begin
+        r = shadow_removal(p, (round + i) % 3);
+        if (i == count - 1) r = marked(r);
+        put(DEC, r);
+      end
+      first = last_mark;
+      r = marked(shadow_push(p));
+      pushed = int'(r.id);
+      put(DEC, r);
+      second = last_mark;
+      put(DEC, marked(shadow_follow(p, pushed)));
+      third = last_mark;
+      put(DEC, make_request(OL_DEQ_HEAD, p, 0, 0));
+      if (shadow_ids.size() > 0) shadow_remove(0);
+      wait_quiet();
+      expect_slot($sformatf("round %0d, %0d entries: last removal and push", round, count), first,
+                  second);
+      expect_slot($sformatf("round %0d, %0d entries: push and extract", round, count), second,
+                  third);
+      if (olm_count(p) != 0) begin
+        fail($sformatf("round %0d: parent %0d holds %0d entries at the end", round, p,
+                       olm_count(p)));
+      end
+      shadow_empty(p);
+    end
+  endtask
+
+  // Every order of pushes (P) and removals (R) over three and four requests
+  // on a one-sublist parent that starts with one or two entries, each
+  // followed by the EXTRACT or DEQ_HEAD of shadow_follow, all one slot
+  // apart. Order bits are read from the first request, 1 for a push.
+  task automatic test_emptied_orders(input int rounds);
+    int       p;
+    int       start;
+    int       length;
+    int       order;
+    int       kind;
+    int       pushed;
+    int       previous;
+    int       orders;
+    string    text;
+    request_t r;
+    back_to_back();
+    orders = 0;
+    for (int round = 0; round < rounds; round++) begin
+      for (length = 3; length <= 4; length++) begin
+        for (start = 1; start <= 2; start++) begin
+          for (order = 0; order < (1 << length); order++) begin
+            p = orders % int'(PARENTS);
+            orders++;
+            shadow_ids.delete();
+            shadow_ranks.delete();
+            for (int i = 0; i < start; i++) put(DEC, shadow_push(p));
+            wait_quiet();
+
+            text = "";
+            pushed = -1;
+            previous = 0;
+            for (int i = 0; i < length; i++) begin
+              if ((order >> (length - 1 - i)) & 1) begin
+                r = shadow_push(p);
+                pushed = int'(r.id);
+                text = {text, "P"};
+              end else begin
+                kind = (round + i + order) % 4;
+                r = shadow_removal(p, kind);
+                if (kind == 3) pushed = int'(r.id);
+                text = {text, "R"};
+              end
+              r = marked(r);
+              put(DEC, r);
+              if (i > 0) begin
+                pair_first.push_back(previous);
+                pair_second.push_back(last_mark);
+                pair_text.push_back($sformatf("order %s from %0d entries, requests %0d and %0d",
+                                              text, start, i - 1, i));
+              end
+              previous = last_mark;
+            end
+            put(DEC, marked(shadow_follow(p, pushed)));
+            pair_first.push_back(previous);
+            pair_second.push_back(last_mark);
+            pair_text.push_back($sformatf("order %s from %0d entries, last request and follower",
+                                          text, start));
+            wait_quiet();
+            while (pair_first.size() > 0) begin
+              expect_slot(pair_text.pop_front(), pair_first.pop_front(), pair_second.pop_front());
+            end
+            shadow_empty(p);
+          end
+        end
+      end
+    end
+    $display("emptied orders: %0d orders of three and four requests", orders);
+  endtask
+
+  // Random stream on parent 0 with at most 2 x ENTRIES entries, which the
+  // adjacent-partial rule keeps within three sublists. Requests are queued
+  // in runs of one to eight and offered back to back, and the stream leans
+  // toward emptying the parent, so removals in flight often free a sublist
+  // that a later request of the run pushes into.
+  task automatic test_emptied_stream(input int count);
+    int       high;
+    int       made;
+    int       run;
+    int       pushed;
+    int       empties;
+    int       previous;
+    request_t r;
+    back_to_back();
+    high = 2 * int'(ENTRIES);
+    if (high > int'(MAX_KIDS)) high = MAX_KIDS;
+    shadow_ids.delete();
+    shadow_ranks.delete();
+    made = 0;
+    empties = 0;
+    pushed = -1;
+    while (made < count) begin
+      run = 1 + int'(rnd(8));
+      for (int i = 0; i < run; i++) begin
+        if (shadow_ids.size() == 0 || (shadow_ids.size() < high && chance(45))) begin
+          r = shadow_push(0);
+          pushed = int'(r.id);
+        end else if (chance(20)) begin
+          r = shadow_follow(0, pushed);
+        end else begin
+          r = shadow_removal(0, int'(rnd(4)));
+          if (r.op == OL_PUSH_DEQ) pushed = int'(r.id);
+        end
+        r = marked(r);
+        if (i > 0) begin
+          pair_first.push_back(previous);
+          pair_second.push_back(last_mark);
+        end
+        previous = last_mark;
+        put(DEC, r);
+        if (shadow_ids.size() == 0) empties++;
+        made++;
+      end
+      wait_quiet();
+      while (pair_first.size() > 0) begin
+        expect_slot("emptied stream pair", pair_first.pop_front(), pair_second.pop_front());
+      end
+    end
+    $display("emptied stream: %0d requests, parent emptied %0d times in a run, %0d entries at the end",
+             made, empties, olm_count(0));
+    shadow_empty(0);
+  endtask
+
+  // --------------------------------------------------------------------------
   // Dirty-sublist stream
   // --------------------------------------------------------------------------
   // One parent holds DIRTY_GROUPS groups of entries, each group a rank range
@@ -2903,6 +3159,9 @@
       "freed-decision": test_freed_decision(count);
       "slot-stream":  test_slot_stream(count);
       "bound-slot":   test_bound_slot(count);
+      "emptied":      test_emptied(count);
+      "emptied-orders": test_emptied_orders(count);
+      "emptied-stream": test_emptied_stream(count);
       "directed": begin
         test_split_borrow(count / 10);
         test_pushed_split(count / 10);

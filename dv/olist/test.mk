@@ -120,6 +120,9 @@ OLIST_TESTS := \
   behind:reduced:behind:behind-elder:+ops=10 \
   deq-entry:small:deq-entry:deq-entry-sallow:+ops=6000+parents=2+options=40 \
   deq-entry-reduced:reduced:deq-entry:deq-entry-reduced-osier:+ops=6000+parents=2+options=40 \
+  narrow-emptied:narrow:emptied:narrow-emptied-catmint:+ops=32 \
+  narrow-emptied-orders:narrow:emptied-orders:narrow-emptied-orders-sweetbriar:+ops=2 \
+  narrow-emptied-stream:narrow:emptied-stream:narrow-emptied-stream-mullein:+ops=4000 \
   $(OLIST_WAIT_TESTS)
 
 olist_word = $(word $(2),$(subst :, ,$(1)))
@@ -157,8 +160,9 @@ $(foreach t,$(OLIST_SLOT_TESTS),$(eval $(call OLIST_TEST_RULE,$(t),$(call olist_
 # Pairs of requests on one parent offered one slot apart (+reach): a bound
 # entry one slot behind an edit, the EXTRACT option, a freed sublist pushed
 # into, winners in different sublists, a decision on the entry pushed by a
-# split, a fix-up, an EXTRACT of a moved entry, and every two consecutive
-# requests of the dirty-sublist stream. A case is reached when the second
+# split, a fix-up, an EXTRACT of a moved entry, every two consecutive
+# requests of the dirty-sublist stream, and the removals that empty a
+# sublist with the PUSH and EXTRACT behind them. A case is reached when the second
 # request of the pair answers within four cycles of the first, and at least
 # one case must answer two cycles after it, so these fail on an engine that
 # does not overlap operations on one parent. Every run prints the distances.
@@ -178,7 +182,10 @@ OLIST_REACH_TESTS := \
   moved-extract-slot:reduced:moved-extract:moved-extract-slot-ragwort:+ops=36+waits+reach \
   narrow-moved-extract-slot:narrow:moved-extract:narrow-moved-extract-slot-sanicle:+ops=72+waits+reach \
   dirty-stream-slot:reduced:dirty-stream:dirty-stream-slot-cowslip:+ops=3000+waits+reach \
-  narrow-dirty-stream-slot:narrow:dirty-stream:narrow-dirty-stream-slot-foxglove:+ops=3000+waits+reach
+  narrow-dirty-stream-slot:narrow:dirty-stream:narrow-dirty-stream-slot-foxglove:+ops=3000+waits+reach \
+  narrow-emptied-slot:narrow:emptied:narrow-emptied-slot-eyebright:+ops=32+waits+reach \
+  narrow-emptied-orders-slot:narrow:emptied-orders:narrow-emptied-orders-slot-fleabane:+ops=2+waits+reach \
+  narrow-emptied-stream-slot:narrow:emptied-stream:narrow-emptied-stream-slot-groundsel:+ops=4000+waits+reach
 
 OLIST_REACH_TARGETS := $(foreach t,$(OLIST_REACH_TESTS),test-olist-$(call olist_word,$(t),1))
 TESTS += $(OLIST_REACH_TARGETS)
