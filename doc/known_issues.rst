@@ -441,14 +441,17 @@ fails for the reason given here and on nothing else.
        and their narrow builds).
    * - test-olist-narrow-emptied-slot, test-olist-narrow-emptied-orders-slot,
        test-olist-narrow-emptied-stream-slot
-     - Fail, because operations on one parent do not overlap yet. Their
+     - Fail, because an operation on a one-sublist parent does not start
+       one slot after removals that can empty the sublist, and operations on
+       a parent of several sublists do not overlap. Their
        cases are the last removal that empties a one-sublist parent and the
        PUSH one slot behind it, that PUSH and the EXTRACT of the pushed entry,
        every two consecutive requests of an order of pushes and removals, and
-       every two consecutive requests of a run of the random stream. No case
-       is reached. The pairs answer 6 cycles apart in the directed test (64
-       cases), 6 to 14 cycles in the orders (352 cases) and 6 to 22 cycles in
-       the stream (3,100 cases), as make known-test-olist-narrow-emptied-slot
+       every two consecutive requests of a run of the random stream. The
+       pairs of the directed test answer 6 cycles apart (none of 64 cases
+       reached), 113 of the 352 pairs of the orders answer 2 cycles apart
+       and the rest 6 to 14, and 495 of the 3,100 pairs of the stream answer
+       2 cycles apart, as make known-test-olist-narrow-emptied-slot
        and its two companions measure. Every response matches the model,
        every wait raises a stall counter, and perf_replay stays at zero. The
        same scenarios pass without the reach check
