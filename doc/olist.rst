@@ -566,7 +566,7 @@ are compared straight from the RAM output and the rows read before them
 from the row buffer. Operations on different parents overlap in every
 stage. Operations on one parent overlap in every stage only while the
 parent holds a single sublist that none of them can fill or empty (section
-7.2). Otherwise only one of them is in the stages D to W at a time, except
+7.1.1). Otherwise only one of them is in the stages D to W at a time, except
 that the next one enters D in the last W cycle of the one ahead.
 
 The descriptor of a parent with operations in flight stays in a held entry
@@ -578,7 +578,7 @@ back to the descriptor RAM and freed in the cycle after its last operation
 leaves W, unless a request on the same parent joins it in that cycle.
 
 A request marks its parent busy from A until it enters X. A request on a
-busy parent starts at once when it may overlap (section 7.2) and no request
+busy parent starts at once when it may overlap (section 7.1.1) and no request
 on the parent started in the cycle before. Otherwise it is accepted into
 one parking register, so that requests on other parents behind it are
 accepted, and it starts when the mark clears or when it may overlap. A
