@@ -80,7 +80,7 @@ $(BUILD)/elab/top_full.ok: | $(BUILD)/elab/top_reduced.ok
 # or that fails on anything but its listed reason, fails the run, so that
 # the list stays true and every other check of a listed test still counts.
 KNOWN_FAIL := test-top-visibility test-top-reset-traffic-paced test-top-reset-short-release \
-              test-release-engine-group test-release-engine-tenant \
+              test-release-engine-group \
               test-top-cmd-states \
               test-top-withdraw test-top-flush \
               test-top-pace-alone test-top-pace-slew test-top-pace-idle test-top-shape-range \
@@ -151,7 +151,6 @@ KNOWN_REASON_test-top-release-event-load := release bound applied to [0-9]+ deci
 KNOWN_REASON_test-top-pending-end         := (move|add) aimed [0-9]+ cycles after the event: (status: expected 0x9, observed 0xa|status: expected 0x0, observed 0x8|remove after a wrong answer: status: expected 0x0, observed 0x9)$$|model: (grant [0-9]+ \(flow 5, class 0, length 100, time [0-9]+\)|end of test): [0-9]+ failures? ?, last: command [0-9]+ \(opcode [234]\) at effect cycle [0-9]+: status (10, model gives 9|8, model gives 0|9, model gives 0)$$
 KNOWN_REASON_test-model-fair-lead         := $(FLUID_REASON)
 KNOWN_REASON_test-release-engine-group    := [0-9]+ burst entries not accepted before their due time|expected release of 0:[0-9]+, none seen
-KNOWN_REASON_test-release-engine-tenant   := expected release of 1:[0-9]+, none seen|[0-9]+ releases presented late|[0-9]+ entries never released
 KNOWN_REASON_test-olist-slot-stream                := $(OLIST_SLOT_REASON)
 KNOWN_REASON_test-olist-narrow-slot-stream         := $(OLIST_SLOT_REASON)
 # Every listed engine test with a reach check fails on its reach alone

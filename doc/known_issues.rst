@@ -457,17 +457,14 @@ fails for the reason given here and on nothing else.
        same scenarios pass without the reach check
        (test-olist-narrow-emptied, test-olist-narrow-emptied-orders and
        test-olist-narrow-emptied-stream).
-   * - test-release-engine-group, test-release-engine-tenant
-     - Fail. With the list engine RTL the unit takes only part of a
+   * - test-release-engine-group
+     - Fails. With the list engine RTL the unit takes only part of a
        one-group burst (1,024 flows due in one ns) before its due time,
-       because operations on one parent of the list engine take six cycles
-       each, so the testbench reports the entries it could not offer in
-       time (653 of 1,024) and the releases that follow from them. The 64
-       tenants of the tenant burst are all taken in time, but from the 17th
-       on their releases come one per six cycles instead of one per two, so
-       31 of 64 are released, late, when the run ends. The same bursts pass
-       on the engine model (test-release-group, test-release-tenant) and at
-       the top (test-top-release-flows, test-top-release-tenants). The
+       because operations on a parent of several sublists of the list
+       engine take six cycles each, so the testbench reports the entries it
+       could not offer in time (612 of 1,024) and the releases that follow
+       from them. The same burst passes on the engine model
+       (test-release-group) and at the top (test-top-release-flows). The
        releases that are made come in order.
    * - Release list timing and size
      - Met at the slow corner since perf_push is driven from a flop. make

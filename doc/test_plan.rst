@@ -49,8 +49,7 @@ Group                       Status
 ``test-olist-*``            Every test of section 3.1 runs in make test, except
                             test-olist-small-seeds-long
 ``test-release-*``          Every test of section 3.3 runs in make test.
-                            test-release-engine-group and -tenant fail (known
-                            issues)
+                            test-release-engine-group fails (known issues)
 ``test-common-*``, units    Run in make test
 ``test-model-*``            Run in make test (fluid, bucket, ref, random, dpi,
                             fair-lead). test-model-fair-lead fails (known
