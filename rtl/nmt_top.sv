@@ -284,12 +284,6 @@ module nmt_top
   assign ft_rel_bus.release_flow   = '0;
   assign ft_rel_bus.release_status = '0;
 
-  // The present scheduler programs one sigma per tenant and keeps no ready
-  // weight, so its tenant charges take that sigma as their sigma_t.
-  for (genvar p = 0; p < VT_TOP_PORTS; p++) begin : g_tenant_sigma
-    assign vtime_bus[p].req_tenant_sigma = READY_SIGMA_W'(vtime_bus[p].req_sigma);
-  end
-
   nmt_vtime #(
       .NUM_TENANTS(NUM_TENANTS),
       .CTX_W      (nmt_sched_pkg::CTX_W),

@@ -60,14 +60,15 @@ if {$stage eq "synth"} {
   load_design 1_synth.odb 1_synth.sdc
   set cell_counts [count_cells]
 
-  # Synthesis leaves the drivers of high-fanout nets, such as the reset and the
-  # macro enables, at minimum size, which would put nanoseconds of slew on
-  # them. They are repaired here without placement, as the flow does after
-  # global placement.
-  repair_design
+  # Synthesis leaves the ports and the high-fanout nets, such as the reset and
+  # the macro addresses, unbuffered, which would put nanoseconds of slew on
+  # them. Ports are buffered and the nets get buffer trees here, as the flow
+  # does at global placement, but without placement.
+  buffer_ports
+  repair_design -pre_placement -buffer_gain 4
   set scenes      {WC}
   set checks      {setup max}
-  set stage_title "after synthesis and repair_design, no wire load"
+  set stage_title "after synthesis, port buffers and buffer trees, no wire load"
 } elseif {$stage eq "final"} {
   load_design 6_final.odb 6_final.sdc
   set cell_counts [count_cells]
@@ -268,6 +269,6 @@ if {$stage eq "final"} {
 }
 close $summary
 
-if {$stage eq "final" && $failed} {
+if {$failed} {
   exit 1
 }

@@ -6,12 +6,17 @@ SYN_CORES  ?= 4
 SYN_CONFIG := $(CURDIR)/syn/config.mk
 
 # Unit builds, each as name:top:file-list:parameters
-SYN_UNITS := olist:nmt_olist_flat:rtl/olist/olist.f:PARENTS=64:POOL_SIZE=192:LOC_DEPTH=4096
-SYN_UNITS += csr:nmt_csr:rtl/csr/csr.f
-SYN_UNITS += vtime:nmt_vtime:rtl/vtime/vtime.f:NUM_TENANTS=64
-SYN_UNITS += shaper:nmt_shaper:rtl/shaper/shaper.f:NUM_TENANTS=64
-SYN_UNITS += release:nmt_release_flat:rtl/release/release_core.f:NUM_FLOWS=4096:NUM_TENANTS=64
-SYN_UNITS += weight:nmt_ready_weight_flat:rtl/weight/weight_flat.f:NUM_FLOWS=4096:NUM_TENANTS=64
+SYN_UNITS := olist:nmt_olist_flat:rtl/olist/olist.f:PARENTS=64:POOL_SIZE=576:LOC_DEPTH=4096:ENTRIES=16
+SYN_UNITS += csr:nmt_csr:syn/units.f:NUM_FLOWS=4096:NUM_TENANTS=64
+SYN_UNITS += vtime:nmt_vtime:syn/units.f:NUM_TENANTS=16:PORTS=1
+SYN_UNITS += shaper:nmt_shaper:syn/units.f:NUM_TENANTS=16:PORTS=1
+SYN_UNITS += release:nmt_release_flat:syn/units.f:NUM_FLOWS=4096:NUM_TENANTS=16
+SYN_UNITS += weight:nmt_ready_weight_flat:syn/units.f:NUM_FLOWS=1024:NUM_TENANTS=16
+SYN_UNITS += root:nmt_root:syn/units.f
+SYN_UNITS += ctl:nmt_ctl_flat:syn/units.f:NUM_FLOWS=4096:NUM_TENANTS=64
+SYN_UNITS += flowtab:nmt_flowtab:syn/units.f:NUM_FLOWS=1024:NUM_TENANTS=16
+SYN_UNITS += evt:nmt_evt:syn/units.f:NUM_FLOWS=1024
+SYN_UNITS += sched:nmt_sched:syn/units.f:NUM_FLOWS=4096:NUM_TENANTS=64
 
 .PHONY: synth pnr syn-tools
 
@@ -49,15 +54,24 @@ define syn_report
 endef
 
 # ----------------------------------------------------------------------------
-# Top level
+# Top level and layouts
 # ----------------------------------------------------------------------------
+# make synth times the whole block at full size after synthesis. The block is
+# far past the size the flow can lay out here, so make pnr lays out every unit
+# of SYN_UNITS on its own, PNR_JOBS at a time, and fails if any of them does.
+PNR_JOBS ?= 3
+
 synth: syn-tools
 	$(call syn_flow,top_full,nmt_top,rtl/nmt_full.f,,synth)
 	$(call syn_report,top_full,nmt_top,rtl/nmt_full.f,,synth)
 
 pnr: syn-tools
-	$(call syn_flow,layout_reduced,nmt_top,rtl/nmt_reduced.f,,finish)
-	$(call syn_report,layout_reduced,nmt_top,rtl/nmt_reduced.f,,final)
+	@$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-unit-,$(SYN_UNIT_NAMES)); \
+	  status=$$?; \
+	  for unit in $(SYN_UNIT_NAMES); do \
+	    printf '%-10s %s\n' $$unit "$$(grep -h '^Sign-off' $(SYN_BUILD)/layout_$$unit/summary_final.txt 2> /dev/null || echo 'no summary')"; \
+	  done; \
+	  exit $$status
 
 # ----------------------------------------------------------------------------
 # Units
@@ -73,8 +87,13 @@ $(addprefix synth-unit-,$(SYN_UNIT_NAMES)): synth-unit-%: syn-tools
 	$(call syn_flow,unit_$*,$(call syn_unit_field,$*,2),$(call syn_unit_field,$*,3),$(call syn_unit_params,$*),synth)
 	$(call syn_report,unit_$*,$(call syn_unit_field,$*,2),$(call syn_unit_field,$*,3),$(call syn_unit_params,$*),synth)
 
+# The flow's own output goes to flow.log in the build folder, because several
+# layouts run at once under make pnr.
 $(addprefix pnr-unit-,$(SYN_UNIT_NAMES)): pnr-unit-%: syn-tools
-	$(call syn_flow,layout_$*,$(call syn_unit_field,$*,2),$(call syn_unit_field,$*,3),$(call syn_unit_params,$*),finish)
+	@mkdir -p $(SYN_BUILD)/layout_$*
+	@rm -f $(SYN_BUILD)/layout_$*/summary_final.txt
+	$(call syn_flow,layout_$*,$(call syn_unit_field,$*,2),$(call syn_unit_field,$*,3),$(call syn_unit_params,$*),finish) \
+	  > $(SYN_BUILD)/layout_$*/flow.log 2>&1 || { tail -n 20 $(SYN_BUILD)/layout_$*/flow.log; exit 1; }
 	$(call syn_report,layout_$*,$(call syn_unit_field,$*,2),$(call syn_unit_field,$*,3),$(call syn_unit_params,$*),final)
 
 # ----------------------------------------------------------------------------

@@ -169,6 +169,10 @@ module nmt_sched_requests
   logic seq_sh_valid;
   logic seq_rel_valid;
 
+  // The present scheduler programs one sigma per tenant and keeps no ready
+  // weight, so its tenant charges take that sigma as their sigma_t.
+  assign vt.req_tenant_sigma = READY_SIGMA_W'(vt.req_sigma);
+
   always_comb begin
     // Tenant table reads
     table_rd_en               = 1'b0;
