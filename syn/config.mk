@@ -44,6 +44,9 @@ export SYNTH_ARGS         = -noabc
 # over 4,096 bits to macros.
 export SYNTH_SLANG_ARGS   = --allow-toplevel-iface-ports --no-implicit-memories
 
+# Row-wide cells are cut into slices before synthesis (syn/canonicalize.tcl).
+export SYNTH_CANONICALIZE_TCL = $(NMT_ROOT)/syn/canonicalize.tcl
+
 # An empty adder map keeps the platform's full and half adder cells out of the
 # netlist, so adders map to plain gates around the Kogge-Stone carry unit.
 export ADDER_MAP_FILE :=
@@ -75,5 +78,13 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.60
 export MACRO_PLACE_HALO  = 2 2
+
+# ----------------------------------------------------------------------------
+# Clock tree repair
+# ----------------------------------------------------------------------------
+# The repair after the clock tree runs in syn/cts_repair.tcl, which allows
+# the hold buffers that the input ports of a unit build need.
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL           = $(NMT_ROOT)/syn/cts_repair.tcl
 
 endif

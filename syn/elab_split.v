@@ -3,8 +3,9 @@
 // ============================================================================
 // The loop search of the Yosys check pass costs the square of a cell's port
 // width, so the row-wide multiplexers of the list engines are cut into
-// slices before the check. Each slice computes the same bits as the cell it
-// replaces, so drivers, users and loops are unchanged.
+// slices before the check, in make elab and in the flow's synthesis. Each
+// slice computes the same bits as the cell it replaces, so drivers, users
+// and loops are unchanged.
 
 // ----------------------------------------------------------------------------
 // Two-way multiplexer
