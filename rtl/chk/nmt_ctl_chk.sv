@@ -294,7 +294,7 @@ bind nmt_ctl nmt_ctl_chk #(
     .recip_weight    (recip_weight),
     .sigma_done      (tenant_sigma_done),
     .rate_done       (rate_done),
-    .class_alarm     (csr.class_alarm),
+    .class_alarm     (alarm_rise),
     .age_limit_change(age_limit_change),
     .class_age_limit (age_limit_seen)
 );

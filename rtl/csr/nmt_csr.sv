@@ -352,10 +352,13 @@ module nmt_csr
   // Errors, class alarms and interrupt
   // --------------------------------------------------------------------------
   logic [  ERR_W-1:0] err_status;
+  logic [  ERR_W-1:0] err_stored;
+  logic [  ERR_W-1:0] err_alarm;
   logic [  ERR_W-1:0] irq_enable;
   logic [  ERR_W-1:0] err_set;
   logic [  ERR_W-1:0] err_clear;
   logic [CLASSES-1:0] alarm_status;
+  logic [CLASSES-1:0] alarm_stored;
   logic [CLASSES-1:0] alarm_clear;
   logic               cmd_overflow;
   logic               cmd_overflow_q;
@@ -371,10 +374,20 @@ module nmt_csr
     end
   end
 
+  // The unit registers its alarm pulse, so the pulse shows in the status
+  // here as it arrives and is stored from the next cycle on. Every read and
+  // the interrupt see the bits in the cycle after the rise.
+  always_comb begin
+    err_alarm                 = '0;
+    err_alarm[ERR_STARVATION] = |csr.class_alarm;
+    err_alarm                 = err_alarm & ERR_IMPLEMENTED;
+    err_status                = err_stored | err_alarm;
+    alarm_status              = alarm_stored | csr.class_alarm;
+  end
+
   always_comb begin
     err_set                   = csr.error_event;
     err_set[ERR_CMD_OVERFLOW] = err_set[ERR_CMD_OVERFLOW] | cmd_overflow_q;
-    err_set[ERR_STARVATION]   = err_set[ERR_STARVATION] | (|csr.class_alarm);
     err_set                   = err_set & ERR_IMPLEMENTED;
     err_clear                 = '0;
     if (write_err_status) begin
@@ -390,13 +403,13 @@ module nmt_csr
   // A new error or alarm wins over a clear of the same bit in the same cycle.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      err_status   <= '0;
-      alarm_status <= '0;
+      err_stored   <= '0;
+      alarm_stored <= '0;
       irq_enable   <= '0;
       irq_pending  <= 1'b0;
     end else begin
-      err_status   <= (err_status & ~err_clear) | err_set;
-      alarm_status <= (alarm_status & ~alarm_clear) | csr.class_alarm;
+      err_stored   <= (err_status & ~err_clear) | err_set;
+      alarm_stored <= alarm_status & ~alarm_clear;
       if (write_irq_enable && write_strb[0]) begin
         irq_enable <= write_data[ERR_W-1:0] & ERR_IMPLEMENTED;
       end

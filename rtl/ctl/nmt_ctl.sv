@@ -928,6 +928,8 @@ module nmt_ctl
   logic      [CLASSES-1:0] leave_now;
   logic      [CLASSES-1:0] leave_pending_q;
   logic      [CLASSES-1:0] leave_hold;
+  logic      [CLASSES-1:0] alarm_rise;
+  logic      [CLASSES-1:0] alarm_q;
 
   // A command may take the last listed tenant out of its class at E, and the
   // scheduler applies it some cycles later. Until then the class count can
@@ -970,7 +972,20 @@ module nmt_ctl
       .listing_lag  (ctl.listing_lag),
       .leave_pending(leave_hold),
       .age_limit    (age_limit_seen),
-      .alarm        (csr.class_alarm)
+      .alarm        (alarm_rise)
   );
+
+  // The age compare is too deep to reach a port, so the pulse leaves from a
+  // flop. The register file shows it in the cycle it arrives, which keeps
+  // ALARM and ERR_STARVATION in the cycle after the rise.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      alarm_q <= '0;
+    end else begin
+      alarm_q <= alarm_rise;
+    end
+  end
+
+  assign csr.class_alarm = alarm_q;
 
 endmodule
