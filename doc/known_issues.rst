@@ -71,8 +71,10 @@ fails for the reason given here and on nothing else.
        Normanton-TM Scheduler Design, section 8.1 (record read 2 behind the
        RECORD_READ_2 parameter). The top still uses one tag port and one
        shaper port and leaves record read 2 off, because the sequencer
-       issues one request at a time. The three-port tag unit has not been
-       synthesized (make synth-unit-vtime not run).
+       issues one request at a time. make synth-unit-vtime and make
+       synth-unit-shaper time the units with the one port of the top, and
+       the three-port tag unit and the two-port shaper have not been
+       synthesized.
    * - Class pending set carry rule
      - Built. Each class decision carries the best pending tenant of its
        class under its key, and a decision slot whose best tenant has an
@@ -194,7 +196,12 @@ fails for the reason given here and on nothing else.
        explain 5,907 and 5,892 (Normanton-TM Scheduler Design,
        section 14.4). The rest are slots in which the decision before is
        still in hand.
-       Every grant matches the model.
+       Every grant matches the model. The test accepts any number of empty
+       slots that the counters explain, so a scheduler whose decisions wait
+       for counted reasons in nearly every slot would pass it (a build of
+       the real-time scheduler under development passed the class variant
+       with 11 decisions in 10,031 slots). The figure of one decision per
+       slot is checked only by make rate-top.
    * - Engine model latency and ready
      - The model build runs its engine model with answers 16 cycles after
        each request and its ready always high. With the model's defaults (24
@@ -462,19 +469,11 @@ fails for the reason given here and on nothing else.
        one-group burst (1,024 flows due in one ns) before its due time,
        because operations on a parent of several sublists of the list
        engine take six cycles each, so the testbench reports the entries it
-       could not offer in time (612 of 1,024) and the releases that follow
+       could not offer in time (612 of 1,024, make
+       known-test-release-engine-group) and the releases that follow
        from them. The same burst passes on the engine model
        (test-release-group) and at the top (test-top-release-flows). The
        releases that are made come in order.
-   * - Release list timing and size
-     - Met at the slow corner since perf_push is driven from a flop. make
-       synth-unit-release (the unit without the list engine, reduced size)
-       gives 174,346 cells and 12,486 flops with worst setup slack +188.6 ps
-       at 425 MHz (from push_group to push_ready), against -10.4 ps before.
-       These figures were taken before the list time kept an increment with
-       each kept cycle, and make synth-unit-release has not been run since.
-       The list-time step and the multiply of the time history of nmt_sched
-       are not timed, because make synth-unit-release does not hold them.
    * - List engine rate
      - Missed. make rate-olist measures 0.166 operations per cycle for
        the mixed-weight stream and 0.500 for the clamp-heavy stream on
@@ -514,8 +513,9 @@ fails for the reason given here and on nothing else.
        the smallest key of each lane in R, the minimum key of each edited
        row and the slot update in W are chains of compares in one stage,
        not the pipelined searches or the sorted key arrays of the
-       specification. make synth-unit-olist and make stat-unit-olist were
-       not run on this engine. Each of the four row-buffer entries holds
+       specification. make synth-unit-olist (16-entry sublists) was stopped
+       after 90 minutes, most of it in technology mapping, and make
+       stat-unit-olist was not run on this engine. Each of the four row-buffer entries holds
        six rows and W holds seven edited rows, so an operation in flight
        holds more rows in flops than the three of section 6.1.
    * - List engine latency and the root
@@ -625,8 +625,53 @@ fails for the reason given here and on nothing else.
    * - Gate-level test
      - Not written. The routed netlist of make pnr has not been simulated
        from unknown state in Icarus.
-   * - Layout of the main path
-     - make pnr has not been run on a build that holds the main path.
+   * - Full-size synthesis (make synth)
+     - Not completed. The flow's synthesis of the whole block at full size
+       was stopped after 20 minutes in its check pass on one run and was
+       killed out of memory after 17 minutes (10.6 GB) on another, while
+       unit layouts ran beside it, so the full-size timing and cell count
+       are not known (Normanton-TM Synthesis and Timing, section 5). The
+       target fails until it completes with no negative slack.
+   * - Unit layouts (make pnr)
+     - Not met. Of the eleven unit layouts, pnr-unit-csr and
+       pnr-unit-shaper pass (every net routed, no router DRC violation, no
+       negative slack at either corner). pnr-unit-root fails: its 3,741
+       input bits need up to 349 ps of hold delay after the clock tree,
+       and after 14,651 hold buffers met hold the detailed placement
+       failed (DPL-0036). pnr-unit-flowtab fails: the power grid finds no
+       channel between the 224 macros with a 2 um halo (PDN-0179), and a
+       5 um halo leaves no room for the cells (MPL-0065). The detailed
+       routing of pnr-unit-weight was killed out of memory at 12.3 GB beside
+       other layouts. pnr-unit-olist, -release, -sched, -vtime, -evt and
+       -ctl were not run, because their synthesis did not complete or
+       failed its timing, or their size did not fit the machine's memory
+       and time beside the others. Figures in Normanton-TM Synthesis and
+       Timing, sections 4 and 5.
+   * - Scheduler request timing
+     - Missed at synthesis. make synth-unit-sched gives -94.3 ps from the
+       refill head register to the bound entry of the flow-list request
+       (rank F + 64 x w^-1, 41 cells in one cycle) and -77.1 ps from the
+       root's class choice to the pending-set counter event, a path from
+       input to output that crosses the unit in one cycle.
+   * - Release list timing and size
+     - Missed at synthesis. make synth-unit-release (the unit without its
+       list engine, 4,096 flows and 16 tenants) gives 187,657 cells and
+       13,014 flops with worst setup slack -258.5 ps, from the list time of
+       the front through 62 cells to the insert and retire choices of the
+       group buffer entries (7,031 failing endpoints). Its size does not
+       shrink with the number of tenants, and a layout of it does not fit
+       the machine.
+   * - Interface outputs passed to units that do not drive them
+     - With the hierarchy kept, as the flow reads the design, nmt_sched
+       passes whole client modports of its event, release and root
+       interfaces to nmt_sched_requests, which drives none of evq.now,
+       evq.event_pop, rel.front_time, rel.front_cycle, rel.time_inc,
+       rel.rel_ready and root.class_listed, so the flow's synthesis warns of
+       a second driver on each (186 bits). Flattening leaves the one real
+       driver, but the warnings hide new ones. make elab reads the design
+       flattened and does not see them, nor the port tied to other drivers
+       that stopped the flow's synthesis before (the scheduler's tenant
+       sigma).
    * - Formal proofs outside CI
      - make formal proves the pool's conservation (unbounded) and the list
        engine's results, loss, order and progress at depths 35 (decision

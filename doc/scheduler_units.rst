@@ -433,8 +433,8 @@ puts PORTS of these in series in one cycle. The token update of nmt_shaper
 holds a 52-bit add beside a 56-bit compare per port, in series in the same
 way. The figures measured by ``make synth-unit-vtime`` and
 ``make synth-unit-shaper`` are given in Normanton-TM Synthesis and Timing,
-section 4. They were taken with two ports, and the three-port tag unit has
-not been synthesized.
+section 4. They are taken with one port, as nmt_top uses, and the
+three-port tag unit and the two-port shaper have not been synthesized.
 
 8. Ready weight unit
 ====================

@@ -11,30 +11,51 @@ flow configuration (``syn/config.mk``) and one constraint file
 (``syn/constraints.sdc``) serve the top level and the unit builds. The make
 targets are listed in the following table.
 
-================== ===================== ============================ ===================
-Target             Top                   Sources and parameters       Flow stages
-================== ===================== ============================ ===================
-synth              nmt_top               ``rtl/nmt_full.f``           synthesis
-pnr                nmt_top               ``rtl/nmt_reduced.f``        synthesis to finish
-synth-unit-olist   nmt_olist_flat        ``rtl/olist/olist.f``        synthesis
-                                         with PARENTS=64,
-                                         POOL_SIZE=192 and
-                                         LOC_DEPTH=4096
-synth-unit-csr     nmt_csr               ``rtl/csr/csr.f``            synthesis
-synth-unit-vtime   nmt_vtime             ``rtl/vtime/vtime.f``        synthesis
-                                         with NUM_TENANTS=64
-                                         and two ports
-synth-unit-shaper  nmt_shaper            ``rtl/shaper/shaper.f``      synthesis
-                                         with NUM_TENANTS=64
-                                         and two ports
-synth-unit-weight  nmt_ready_weight_flat ``rtl/weight/weight_flat.f`` synthesis
-                                         with NUM_FLOWS=4096
-                                         and NUM_TENANTS=64
-pnr-unit-olist     nmt_olist_flat        as synth-unit-olist          synthesis to finish
-stat-unit-olist    nmt_olist_flat        as synth-unit-olist          synthesis with the
-                                                                      hierarchy kept
-pnr-unit-csr       nmt_csr               as synth-unit-csr            synthesis to finish
-================== ===================== ============================ ===================
+============= ===================== ==================================== ===================
+Target        Top                   Sources and parameters               Flow stages
+============= ===================== ==================================== ===================
+synth         nmt_top               ``rtl/nmt_full.f``                   synthesis
+pnr           every unit below      as pnr-unit-<unit>                   synthesis to finish
+synth-unit-   the unit's top        ``syn/units.f`` (``olist.f`` for     synthesis
+<unit>                              olist) with the unit's parameters
+pnr-unit-     the unit's top        as synth-unit-<unit>                 synthesis to finish
+<unit>
+stat-unit-    nmt_olist_flat        as synth-unit-olist                  synthesis with the
+olist                                                                    hierarchy kept
+============= ===================== ==================================== ===================
+
+The whole block is far past the size that the flow lays out on the build
+machines (about 30,000 cells an hour, and about 8 GB for the detailed
+routing of the 38,000 cells of pnr-unit-csr), so make pnr lays out every unit on its own, at the reduced
+sizes that the requirements allow past 40,000 cells, and make synth times
+the whole block at full size after synthesis. The units and their layout
+sizes are listed in the following table. A unit whose size shrinks with a
+parameter is laid out with fewer flows or tenants than the reduced build,
+which keeps every structure and stage of the unit. The list engine is laid
+out with 16-entry sublists, which its parameters allow (Normanton-TM
+Ordered-List Engine, section 2), and make synth times it with 64.
+
+======= ===================== ===============================================
+Unit    Top                   Parameters
+======= ===================== ===============================================
+olist   nmt_olist_flat        PARENTS=64, POOL_SIZE=576, LOC_DEPTH=4096,
+                              ENTRIES=16
+csr     nmt_csr               NUM_FLOWS=4096, NUM_TENANTS=64
+vtime   nmt_vtime             NUM_TENANTS=16, PORTS=1 (the top uses one port)
+shaper  nmt_shaper            NUM_TENANTS=16, PORTS=1 (the top uses one port)
+release nmt_release_flat      NUM_FLOWS=4096, NUM_TENANTS=16
+weight  nmt_ready_weight_flat NUM_FLOWS=1024, NUM_TENANTS=16
+root    nmt_root              none
+ctl     nmt_ctl_flat          NUM_FLOWS=4096, NUM_TENANTS=64
+flowtab nmt_flowtab           NUM_FLOWS=1024, NUM_TENANTS=16
+evt     nmt_evt               NUM_FLOWS=1024
+sched   nmt_sched             NUM_FLOWS=4096, NUM_TENANTS=64
+======= ===================== ===============================================
+
+A unit top with interface ports takes each interface at its default
+parameters, which are at least as wide as in nmt_top (for nmt_sched, 8 context
+bits where the top uses 3, and a tenant-list parent of 10 bits where the top
+uses 3).
 
 The flow is called once per target, with the top, the file list and the
 parameters on the command line. ``syn/config.mk`` expands the file list
@@ -42,14 +63,16 @@ parameters on the command line. ``syn/config.mk`` expands the file list
 include and define settings. After the flow, ``syn/report.tcl`` loads the
 result and writes ``summary_synth.txt`` or ``summary_final.txt`` into the
 build folder, and the target prints it. Every output is written under
-``build/syn/<build>/``. The flow reruns a step only when its inputs are newer
-than its results, so a build folder must be removed after a change to the
-configuration. The layout targets use at most four threads (``SYN_CORES``).
+``build/syn/<build>/``, and make pnr writes each layout's flow output to
+``flow.log`` there. make pnr runs PNR_JOBS layouts at a time (3 by default,
+each with SYN_CORES threads) and lists each unit's sign-off line at the end.
+The flow reruns a step only when its inputs are newer than its results, so a
+build folder must be removed after a change to the configuration.
 
-A synthesis target prints its figures and succeeds whatever the slack, because
-it is a measurement. A layout target fails unless every net is routed, the
-router reports no DRC violation, and setup and hold slack are not negative at
-both corners.
+A synthesis target fails when a path has negative setup slack at the slow
+corner. A layout target fails unless every net is routed, the router reports
+no DRC violation, and setup and hold slack are not negative at both corners.
+make pnr fails when any unit's layout fails.
 
 2. Settings
 ===========
@@ -80,6 +103,15 @@ CORE_UTILIZATION       40 %                             Leaves room for hold buf
                                                         the routing of wide buses.
 MACRO_PLACE_HALO       2 um by 2 um
 GDS_ALLOW_EMPTY        ``fake.*``                       The macros have no layout view.
+SYNTH_CANONICALIZE_TCL ``syn/canonicalize.tcl``         Cuts row-wide cells into 64-bit
+                                                        slices (``syn/elab_split.v``), because
+                                                        the check pass inside synthesis costs
+                                                        the square of a cell's port width.
+SKIP_CTS_REPAIR_TIMING 1, with ``syn/cts_repair.tcl``   The repair after the clock tree runs
+and POST_CTS_TCL                                        with the flow's margins but may add
+                                                        buffers up to 80 % of the instances,
+                                                        not 20 %, for the hold delay of a
+                                                        unit's inputs (section 3.1).
 ====================== ================================ ======================================
 
 Each macro ships one Liberty view, characterized at 0.7 V and 25 C, and the
@@ -108,6 +140,12 @@ Input drive             BUFx2     Every data input, ``rst_n`` included
 Output load             2 fF      Every output
 ======================= ========= ==========================================
 
+A unit laid out alone takes every input from a port whose minimum delay is
+counted from the ideal clock edge, while its own flops see the propagated
+clock, a few hundred picoseconds later. Each input bit that reaches a flop
+therefore needs that much hold delay, which the repair after the clock tree
+adds as buffers (14,651 in pnr-unit-root).
+
 3.2 Exceptions
 --------------
 
@@ -135,107 +173,111 @@ that a change after an edge is never captured by that edge.
 4.1 Synthesis
 -------------
 
-Synthesis leaves the drivers of high-fanout nets, among them the reset and
-the enables of the RAM macros, at minimum size. Before a synthesis report is
-made, these nets are repaired by ``repair_design`` without placement, as the
-flow does after global placement, because a 64-pin macro enable would
-otherwise show about 2 ns of delay. The repair exists only in the report
-session, so the cell counts are those of the synthesized netlist. Timing is
-taken at the slow corner with ideal clocks and no wire load. The figures are
-given in the following table.
+Synthesis leaves the ports and the high-fanout nets, among them the reset
+and the addresses and enables of the RAM macros, unbuffered. Before a
+synthesis report is made, the ports are buffered and the nets get buffer
+trees without placement (``buffer_ports`` and ``repair_design
+-pre_placement``), as the flow does at global placement, because a
+160-pin macro address would otherwise show about 2.5 ns of delay. The
+buffers exist only in the report session, so the cell counts are those of
+the synthesized netlist. Timing is taken at the slow corner with ideal
+clocks and no wire load. The figures are given in the following table,
+with the sizes of section 1.
 
-================== ========= ========== ====== ============ ============ ==========
-Target             Cells     Flip-flops Macros Cell area    Macro area   Worst
-                                               (um2)        (um2)        setup
-                                                                         slack (ps)
-================== ========= ========== ====== ============ ============ ==========
-synth              14,682    2,363      0      1,977.2      0            710.0
-synth-unit-csr     34,684    4,878      0      4,668.5      0            721.0
-synth-unit-shaper  120,545   25,904     32     19,046.3     3,268.6      778.1
-synth-unit-vtime   205,847   22,868     0      25,307.8     0            664.2
-synth-unit-weight  75,173    6,131      64     9,163.2      17,977.3     571.1
-================== ========= ========== ====== ============ ============ ==========
+================== ========= ========== ====== ========== ============================
+Target             Cells     Flip-flops Macros Worst      Note
+                                               setup
+                                               slack (ps)
+================== ========= ========== ====== ========== ============================
+synth              --        --         --     --         Not completed (section 5)
+synth-unit-olist   --        --         --     --         Not completed (section 5)
+synth-unit-csr     34,323    4,878      0      +602.4     ``rst_n`` to ``axil.bvalid``
+synth-unit-ctl     51,434    5,413      34     +404.8     ``listing_lag`` to the
+                                                          alarm flops
+synth-unit-evt     86,833    14,647     8      +194.3
+synth-unit-flowtab 23,112    2,066      224    +1,118.2
+synth-unit-release 187,657   13,014     0      -258.5     list time to the group
+                                                          buffer, 62 cells
+synth-unit-root    69,165    5,894      0      +313.3     ``rst_n`` to the in-flight
+                                                          counts
+synth-unit-sched   56,030    7,442      5      -94.3      refill head to the
+                                                          flow-list request, 41 cells
+synth-unit-shaper  53,324    13,195     0      +746.1
+synth-unit-vtime   74,136    12,840     0      +548.6     ``rst_n`` to ``rsp_valid``
+synth-unit-weight  39,089    4,039      16     +1,039.6
+================== ========= ========== ====== ========== ============================
 
-No path has negative slack in these builds. The top level holds the register
-file and the root only. It is smaller than the nmt_csr unit build because the
-register outputs that no unit reads yet are removed. In nmt_csr the worst
-paths run from ``rst_n`` to the reset-gated ready and valid outputs. The worst
-path between registers is in the multipliers of nmt_csr_sigma_check, with 28
-cells and 944.8 ps of slack.
-
-In the nmt_ready_weight build the worst paths run from the input ports to
-the write ports of the flow weight macros (two copies of 32 macros of
-128 x 64), and the one-cycle update of W_t and the digit stages of the
-divider have more slack than this figure. At 64 tenants W_t takes 2,752
-flip-flops and the divider about 3,000.
-
-In the two-port nmt_vtime and nmt_shaper builds the worst paths also run
-from ``rst_n`` to the ready and valid outputs, so the update stages with
-their chains of two ports have more slack than these figures. At 64 tenants
-the tag tables stay below the macro threshold and are built from flops.
+In nmt_release the list time of the front feeds the insert and retire
+choices of every group buffer entry in one cycle, and in nmt_sched the bound
+entry of the refill request (rank F + 64 x w^-1) and the pending-set counter
+event are computed in the cycle the request leaves. Both are listed in the
+Normanton-TM Known Issues. The register file and the command unit were
+taken after the starvation alarm left nmt_ctl from a flop. At 16 tenants
+the tag and shaper tables stay below the macro threshold and are built from
+flops.
 
 4.2 Flow-list engine area
 -------------------------
 
 The reduced flow-list instance (synth-unit-olist) must synthesize to at most
 250,000 standard cells plus RAM macros, with no negative setup slack at the
-slow corner. Its RAM macros are set by the storage: the four sublist row
-banks, the descriptor rows and the location table.
-
-make synth-unit-olist and make stat-unit-olist have not been run on the
-present engine, the pipeline of stages A to W of the Normanton-TM
-Ordered-List Engine specification, section 7. Neither its cell count nor its
-slack is known. The engine holds six rows in each of its four row-buffer
-entries and seven edited rows in the W stage, and its minimum searches in
-D, L and W are chains of compares in one stage (Normanton-TM Known Issues,
-section 1).
+slow corner. Its cell count and slack are not known (section 5).
 
 4.3 Layout
 ----------
 
-The layout of the reduced build (make pnr) holds the register file and the
-root, as the other units are not yet in nmt_top. The die is 74.2 um square at
-40 % utilization. Every net is routed and the router reports no DRC violation.
-Timing is taken on the routed design with extracted parasitics and
-propagated clocks, and the results are given in the following table.
+Timing of a layout is taken on the routed design with extracted parasitics
+and propagated clocks. The layouts that finished are given in the following
+table. Every net is routed and the router reports no DRC violation in both.
 
-====== ====== ============ ============ =================
-Corner Check  Worst slack  Total neg.   Failing endpoints
-              (ps)         slack (ps)
-====== ====== ============ ============ =================
-WC     setup  532.7        0            0
-WC     hold   79.6         0            0
-BC     setup  750.5        0            0
-BC     hold   32.8         0            0
-====== ====== ============ ============ =================
+=============== ======== ======== ======== ======== ======== ============
+Target          WC setup WC hold  BC setup BC hold  Cells    Fill and tap
+                (ps)     (ps)     (ps)     (ps)              cells
+=============== ======== ======== ======== ======== ======== ============
+pnr-unit-csr    +174.7   +53.3    +548.2   +26.0    38,103   52,202
+pnr-unit-shaper +844.4   +85.5    +896.5   +41.6    51,432   93,889
+=============== ======== ======== ======== ======== ======== ============
 
-The routed design contains 14,533 standard cells (2,039.6 um2), among them
-2,363 flip-flops, and 23,069 fill and tap cells. The worst setup path runs
-from ``rst_n`` to ``s_axil_arready`` through 9 cells, because the ready and
-valid outputs are gated by the reset. The flow took 26 minutes on three
-threads.
+The worst setup paths of both run from ``rst_n`` to the reset-gated ready
+and valid outputs. pnr-unit-csr was run before the starvation alarm left
+nmt_ctl from a flop, which changed nmt_csr, and has not been run since.
+Both were run before the flow's synthesis cut the row-wide cells and before
+the repair after the clock tree took its larger share, neither of which
+touches these units, which hold no row-wide cell and met hold with the
+flow's own repair.
 
-5. Not run
-==========
+The other layouts failed or were not run, as section 5 gives.
 
-The following builds and checks were not run, and their figures are missing
-from this document.
+5. Not run or not met
+=====================
 
-=========================== ================================================
-Item                        Reason
-=========================== ================================================
-pnr-unit-olist              The reduced flow-list instance has not been
-                            synthesized (section 4.2). The flow routes about
-                            30,000 cells an hour and needs 18 GB for 60,000,
-                            so a run of the full engine does not fit the
-                            build machines.
-pnr-unit-csr                The register file is laid out inside make pnr.
-Timing of the ``xoff``      make synth and make pnr have not been run with
-bound                       the bound of section 3.2, which replaced a false
-                            path, so the figures of section 4 were taken
-                            without it. The constraint file was read without
-                            warning by OpenROAD's timer on a netlist of the
-                            synchronizer alone.
-Gate-level test of the      Not yet written.
-routed netlist
-=========================== ================================================
+The following builds did not finish, failed or were not run.
+
+=================== ==========================================================
+Item                State
+=================== ==========================================================
+synth               Not completed. The first run was stopped after 20 minutes
+                    in the check pass of synthesis on the full-size list
+                    engines (the row-wide cells are now cut first), and the
+                    second was killed out of memory after 17 minutes of
+                    synthesis, at 10.6 GB, while layouts ran beside it.
+pnr-unit-root       Failed. After the clock tree, 3,741 inputs needed up to
+                    349 ps of hold delay. With the flow's repair the resizer
+                    stopped at its share of buffers with -108.6 ps of hold
+                    slack left. With the repair of ``syn/cts_repair.tcl``
+                    hold was met with 14,651 buffers (+0.028 ps), and the
+                    detailed placement that follows failed (DPL-0036).
+pnr-unit-flowtab    Failed. The power grid could not be laid through the
+                    channels between the 224 macros (PDN-0179) with a halo of
+                    2 um, and with a halo of 5 um the cells no longer fit
+                    beside the macros (MPL-0065).
+pnr-unit-weight     Not completed. The detailed routing was killed out of
+                    memory at 12.3 GB while other layouts ran beside it.
+pnr-unit-olist,     Not run. Their synthesis did not complete (olist, killed
+-release, -sched,   after 90 minutes in technology mapping) or failed its
+-vtime, -evt, -ctl  timing (release, sched), or the layout did not fit the
+                    machine's memory and time beside the others (vtime,
+                    evt, ctl).
+Gate-level test of  Not yet written.
+the netlist
+=================== ==========================================================

@@ -99,18 +99,18 @@ slot for the block.
 | List-engine operations per cycle, one parent, both decision options | `make rate-olist` | 0.111, target 0.5 missed; perf_replay zero in every stream |
 | List-engine and pool proofs at small sizes | `make formal` | Pool conservation unbounded passes; the bounded list proofs (35 and 32 steps) reached their 1,800-second limit at step 29 with no counterexample, undecided, so failed (outside CI) |
 | Line and branch coverage of the RTL, reduced build | `make coverage` | 94.9% of lines, 88.5% of branches, target 90% missed (outside CI) |
-| Reduced flow-list engine after synthesis | `make synth-unit-olist` | Not run on the present engine, target 250,000 cells not measured |
-| Release list without its engine (64 tenants), slow corner after synthesis | `make synth-unit-release` | 174,346 cells, 12,486 flops, +188.6 ps |
-| Register file, slow corner after synthesis | `make synth-unit-csr` | 34,684 cells, +721.0 ps |
-| Tag unit (64 tenants, two ports), slow corner after synthesis | `make synth-unit-vtime` | 205,847 cells, 22,868 flops, +664.2 ps (the unit now has three ports and has not been synthesized since) |
-| Shaper unit (64 tenants, two ports), slow corner after synthesis | `make synth-unit-shaper` | 120,545 cells, 25,904 flops, 32 RAM macros, +778.1 ps |
-| Ready weight unit (4,096 flows, 64 tenants), slow corner after synthesis | `make synth-unit-weight` | 75,173 cells, 6,131 flops, 64 RAM macros, +571.1 ps |
+| Full-size block, slow corner after synthesis | `make synth` | Not completed (see doc/synthesis.rst, section 5) |
+| Unit layouts, every net routed, no DRC, setup and hold at both corners | `make pnr` | Not met: `make pnr-unit-csr` and `make pnr-unit-shaper` pass (worst slack +26.0 ps and +41.6 ps, fast-corner hold), `make pnr-unit-root` and `make pnr-unit-flowtab` fail, the other units not completed or not run |
+| Reduced flow-list engine after synthesis | `make synth-unit-olist` | Not completed, target 250,000 cells not measured |
+| Units after synthesis, slow corner, at their layout sizes | `make synth-unit-<unit>` | Worst setup slack from -258.5 ps (release) and -94.3 ps (sched) to +1,118.2 ps (flowtab); doc/synthesis.rst, section 4.1 |
 | Planted faults | `make mutants` | 45 rows; the target fails unless every row is killed by its test, proved equivalent by eqy (m021) or waived (m017, m060) |
 
-`make synth` and `make pnr` were last run on a build whose top held only the
-register file and the root (14,682 cells after synthesis, and a routed layout
-with no violation at both corners). They have not been run on the build that
-holds the main path.
+`make synth` synthesizes and times the whole block at full size. The block
+is far larger than the flow can lay out on one machine here, so `make pnr`
+lays out every unit on its own, at reduced sizes where a unit passes 40,000
+cells, each with the one flow configuration and constraint file in `syn/`
+(`PNR_JOBS` layouts at a time). The units, their sizes and the figures are
+given in `doc/synthesis.rst`.
 
 ## Build and test
 
@@ -126,7 +126,7 @@ C compiler. The OpenROAD flow is needed only for `make synth` and `make pnr`.
 | `make formal` | SymbiYosys proofs of the list engine and the pool at small sizes (outside CI) |
 | `make coverage` | Line, branch and cover-point coverage of the passing tests (outside CI) |
 | `make synth` | Full-size synthesis and timing on ASAP7 |
-| `make pnr` | Reduced-size layout on ASAP7 (outside CI) |
+| `make pnr` | Layout of every unit on ASAP7 (outside CI) |
 
 The test command is:
 
