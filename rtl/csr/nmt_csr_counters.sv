@@ -37,6 +37,8 @@ module nmt_csr_counters
   // --------------------------------------------------------------------------
   // Input stage
   // --------------------------------------------------------------------------
+  // pending_full comes from a scheduler flop, so it goes to its counter
+  // directly and the count keeps the latency of the other pulses.
   logic                           grant_q;
   class_id_t                      grant_class_q;
   len_t                           grant_len_q;
@@ -46,7 +48,6 @@ module nmt_csr_counters
   logic                           command_refused_q;
   logic                           hazard_stall_q;
   logic                           decision_wait_q;
-  logic                           pending_full_q;
   logic                           command_slot_q;
 
   always_ff @(posedge clk) begin
@@ -60,7 +61,6 @@ module nmt_csr_counters
       command_refused_q <= 1'b0;
       hazard_stall_q    <= 1'b0;
       decision_wait_q   <= 1'b0;
-      pending_full_q    <= 1'b0;
       command_slot_q    <= 1'b0;
     end else begin
       grant_q           <= grant;
@@ -72,7 +72,6 @@ module nmt_csr_counters
       command_refused_q <= command_refused;
       hazard_stall_q    <= hazard_stall;
       decision_wait_q   <= decision_wait;
-      pending_full_q    <= pending_full;
       command_slot_q    <= command_slot;
     end
   end
@@ -99,7 +98,7 @@ module nmt_csr_counters
       refused_commands   <= refused_commands + COUNT_W'(command_refused_q);
       hazard_stalls      <= hazard_stalls + COUNT_W'(hazard_stall_q);
       decision_waits     <= decision_waits + COUNT_W'(decision_wait_q);
-      pending_full_slots <= pending_full_slots + COUNT_W'(pending_full_q);
+      pending_full_slots <= pending_full_slots + COUNT_W'(pending_full);
       command_slots      <= command_slots + COUNT_W'(command_slot_q);
     end
   end

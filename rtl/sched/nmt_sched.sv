@@ -1495,8 +1495,17 @@ module nmt_sched
   assign decision_held = slot_open && !decision_in_hand && !seq_command && !command_due &&
       !command_arriving_q &&
       (!caught_up || refill_late || seq_job_q || lane_busy || tie_push || tie_hold_q);
-  assign pending_full_slot = init_done && pending_full && drain_found && root.take_valid &&
-      evq.grant_room;
+
+  // The full-set pulse is registered here, off the root's class select, and
+  // nmt_csr_counters adds it without an input flop of its own.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pending_full_slot <= 1'b0;
+    end else begin
+      pending_full_slot <= init_done && pending_full && drain_found && root.take_valid &&
+          evq.grant_room;
+    end
+  end
 
   nmt_sched_steps #(
       .CLASS_COUNT_W(CLASS_COUNT_W)
