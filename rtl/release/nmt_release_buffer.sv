@@ -22,6 +22,7 @@ module nmt_release_buffer
     // New entry
     input  logic                         push_en,
     input  logic           [GROUP_W-1:0] push_group,
+    input  logic           [GROUP_W-1:0] push_next_group,
     input  release_entry_t               push_entry,
     output logic                         push_head,
 
@@ -30,42 +31,69 @@ module nmt_release_buffer
     input logic           [GROUP_W-1:0] merge_group,
     input release_entry_t               merge_entry[HEAD_N],
     input logic           [ FILL_W-1:0] merge_count,
+    input logic                         merge_any,
 
     // Answer to a push: every outside entry kept until then is in the engine
     input logic               retire_en,
     input logic [GROUP_W-1:0] retire_group,
     input key_t               retire_stamp,
 
+    // Group of the answer registered at the end of this cycle
+    input logic [GROUP_W-1:0] next_group,
+
     // Group state
-    output logic                         head_valid[         GROUPS],
-    output release_entry_t               head_entry[         GROUPS],
-    output logic                         unknown   [         GROUPS],
-    output logic           [ FILL_W-1:0] length    [         GROUPS],
-    output logic           [COUNT_W-1:0] count     [         GROUPS],
-    output release_order_t               fence     [         GROUPS],
-    // Outside entries of the answered group that may still be in flight
-    output logic                         kept_valid[OUTSIDE_SLOTS+1],
-    output release_order_t               kept_entry[OUTSIDE_SLOTS+1]
+    output logic                         head_valid    [         GROUPS],
+    output release_entry_t               head_entry    [         GROUPS],
+    output logic                         unknown       [         GROUPS],
+    output logic           [ FILL_W-1:0] length        [         GROUPS],
+    output logic           [COUNT_W-1:0] count         [         GROUPS],
+    // Fence of the answered group, and its outside entries that may still
+    // be in flight
+    output release_order_t               answer_fence,
+    output logic                         answer_partial,
+    output logic                         kept_valid    [OUTSIDE_SLOTS+1],
+    output release_order_t               kept_entry    [OUTSIDE_SLOTS+1]
 );
 
+
+  localparam int unsigned ENTRY_BITS = $bits(release_entry_t);
+  localparam int unsigned ORDER_BITS = $bits(release_order_t);
 
   // --------------------------------------------------------------------------
   // State
   // --------------------------------------------------------------------------
-  release_entry_t               entry_q       [GROUPS] [        DEPTH];
-  logic           [ FILL_W-1:0] length_q      [GROUPS];
-  logic           [COUNT_W-1:0] count_q       [GROUPS];
-  release_order_t               fence_q       [GROUPS];
-  release_order_t               last_q        [GROUPS];
+  release_entry_t               entry_q               [       GROUPS] [        DEPTH];
+  logic           [ FILL_W-1:0] length_q              [       GROUPS];
+  logic           [COUNT_W-1:0] count_q               [       GROUPS];
+  release_order_t               fence_q               [       GROUPS];
+  release_order_t               last_q                [       GROUPS];
 
   // Entries outside the buffer that may still be in flight, each kept until
   // the answer to a given push. Past OUTSIDE_SLOTS they share one floor.
-  logic                         slot_valid_q  [GROUPS] [OUTSIDE_SLOTS];
-  release_order_t               slot_entry_q  [GROUPS] [OUTSIDE_SLOTS];
-  key_t                         slot_retire_q [GROUPS] [OUTSIDE_SLOTS];
-  logic                         floor_valid_q [GROUPS];
-  release_order_t               floor_min_q   [GROUPS];
-  key_t                         floor_retire_q[GROUPS];
+  logic                         slot_valid_q          [       GROUPS] [OUTSIDE_SLOTS];
+  release_order_t               slot_entry_q          [       GROUPS] [OUTSIDE_SLOTS];
+  key_t                         slot_retire_q         [       GROUPS] [OUTSIDE_SLOTS];
+  logic                         floor_valid_q         [       GROUPS];
+  release_order_t               floor_min_q           [       GROUPS];
+  key_t                         floor_retire_q        [       GROUPS];
+
+  // Group state of the held push, picked in the cycle before
+  key_t                         held_rank_q           [        DEPTH];
+  key_t                         held_tail_key_q;
+  logic           [ FILL_W-1:0] held_length_q;
+  logic           [COUNT_W-1:0] held_count_q;
+  release_order_t               held_last_q;
+
+  // Group state answered in this cycle, picked in the cycle before
+  release_order_t               answer_fence_q;
+  logic           [ FILL_W-1:0] answer_length_q;
+  logic                         answer_partial_q;
+  logic                         answer_slot_valid_q   [OUTSIDE_SLOTS];
+  release_order_t               answer_slot_entry_q   [OUTSIDE_SLOTS];
+  key_t                         answer_slot_retire_q  [OUTSIDE_SLOTS];
+  logic                         answer_floor_valid_q;
+  release_order_t               answer_floor_min_q;
+  key_t                         answer_floor_retire_q;
 
   for (genvar g = 0; g < GROUPS; g++) begin : g_state_out
     assign head_valid[g] = length_q[g] != '0;
@@ -73,168 +101,219 @@ module nmt_release_buffer
     assign unknown[g]    = (count_q[g] != '0) && (length_q[g] == '0);
     assign length[g]     = length_q[g];
     assign count[g]      = count_q[g];
-    assign fence[g]      = fence_q[g];
   end
 
   // --------------------------------------------------------------------------
   // Push path
   // --------------------------------------------------------------------------
   // A removal of this cycle arrives late from the selector, so both paths
-  // build their result on the entries before it and shift by one at the end.
-  release_entry_t               push_old            [  DEPTH];
+  // build their result for either outcome on the entries before it, and the
+  // removal only picks one at the flops.
+  release_entry_t               push_old               [DEPTH];
   logic           [ FILL_W-1:0] push_length;
   logic           [COUNT_W-1:0] push_count;
   logic                         push_popped;
-  logic           [ FILL_W-1:0] push_left_length;
-  logic           [COUNT_W-1:0] push_left_count;
-  logic           [  DEPTH-1:0] push_ahead;
-  logic                         push_inside;
-  logic                         push_insert;
-  logic                         push_drop;
-  release_entry_t               push_spread         [DEPTH+1];
-  release_entry_t               push_new            [  DEPTH];
-  logic           [ FILL_W-1:0] push_new_length;
-  logic                         push_set_fence;
-  release_order_t               push_fence;
-  logic                         push_outside;
+  logic           [  DEPTH-1:0] push_before_new;
   logic                         push_new_before;
   logic                         push_dropped_before;
-  release_order_t               push_outside_entry;
+  logic                         push_last_before;
   release_order_t               push_last;
-  logic                         push_new_last;
+
+  // Results for a head kept (0) and a head removed (1)
+  logic           [ FILL_W-1:0] push_left_length       [    2];
+  logic           [COUNT_W-1:0] push_left_count        [    2];
+  logic           [  DEPTH-1:0] push_case_ahead        [    2];
+  logic                         push_case_inside       [    2];
+  logic                         push_case_insert       [    2];
+  logic                         push_case_drop         [    2];
+  release_entry_t               push_spread            [    2] [DEPTH+1];
+  release_entry_t               push_case_new          [    2] [  DEPTH];
+  logic           [ FILL_W-1:0] push_case_length       [    2];
+  logic                         push_case_set_fence    [    2];
+  release_order_t               push_case_fence        [    2];
+  logic                         push_case_outside      [    2];
+  release_order_t               push_case_outside_entry[    2];
+  logic                         push_case_new_last     [    2];
+  logic                         push_case_head         [    2];
+
+  // Selected outcome, for the testbench trace
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic           [  DEPTH-1:0] push_ahead;
+  logic                         push_insert;
+  logic                         push_drop;
+  logic                         push_outside;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
-    push_old         = entry_q[push_group];
-    push_length      = length_q[push_group];
-    push_count       = count_q[push_group];
-    push_popped      = pop_en && (pop_group == push_group);
-    push_left_length = push_length - FILL_W'(push_popped);
-    push_left_count  = push_count - COUNT_W'(push_popped);
+    push_old    = entry_q[push_group];
+    push_length = held_length_q;
+    push_count  = held_count_q;
+    push_popped = pop_en && (pop_group == push_group);
 
-    // Older entries of equal key stay ahead, and so does a head being
-    // removed. The buffer is sorted, so the entries ahead form a prefix.
+    // Compares that do not depend on the removal
     for (int unsigned i = 0; i < DEPTH; i++) begin
-      push_ahead[i] = (FILL_W'(i) < push_length) &&
-          (((i == 0) && push_popped) || key_le(push_old[i].rank, push_entry.rank));
+      push_before_new[i] = key_le(held_rank_q[i], push_entry.rank);
     end
-    push_inside = 1'b0;
-    for (int unsigned i = 0; i < DEPTH; i++) begin
-      if ((FILL_W'(i) < push_length) && !push_ahead[i]) begin
-        push_inside = 1'b1;
-      end
-    end
-
-    // Insert inside the known entries, or append to a complete group
-    push_insert = push_inside || ((COUNT_W'(push_length) == push_count) &&
-        (push_popped || (push_length < FILL_W'(DEPTH))));
-    push_drop = push_insert && !push_popped && (push_length == FILL_W'(DEPTH));
-
-    // Entries with the push in place, one more than the buffer holds
-    for (int unsigned i = 0; i <= DEPTH; i++) begin
-      if ((i < DEPTH) && push_ahead[i%DEPTH]) begin
-        push_spread[i] = push_old[i%DEPTH];
-      end else if ((i == 0) || push_ahead[(i+DEPTH-1)%DEPTH]) begin
-        push_spread[i] = push_entry;
-      end else begin
-        push_spread[i] = push_old[(i+DEPTH-1)%DEPTH];
-      end
-    end
-    for (int unsigned i = 0; i < DEPTH; i++) begin
-      push_new[i] = push_popped ? push_spread[i+1] : push_spread[i];
-    end
-    push_new_length = (push_insert && !push_drop) ? push_left_length + FILL_W'(1) :
-        push_left_length;
-
-    // The last entry of the buffer bounds the known part of the group
-    push_set_fence = push_insert && (push_drop || !push_inside);
-    push_fence = order_of(push_drop ? push_spread[DEPTH-1] : push_entry);
-
-    // A dropped or unbuffered entry may still be on its way to the engine.
-    // Only one that comes before the last entry of the group can hide
-    // between reported entries. Both candidates are compared at once.
-    push_last = last_q[push_group];
-    push_new_last = (push_left_count == '0) || key_le(push_last.rank, push_entry.rank);
+    push_last = held_last_q;
+    push_last_before = key_le(push_last.rank, push_entry.rank);
     push_new_before = order_before(order_of(push_entry), push_last);
-    push_dropped_before = order_before(order_of(push_old[DEPTH-1]), push_last);
-    push_outside_entry = order_of(push_drop ? push_old[DEPTH-1] : push_entry);
-    push_outside = (push_drop || !push_insert) && (push_left_count != '0) &&
-        (push_drop ? push_dropped_before : push_new_before);
+    push_dropped_before =
+        order_before('{rank: held_rank_q[DEPTH-1], key: held_tail_key_q}, push_last);
 
-    push_head = push_en && push_insert && (push_popped ? !push_ahead[1] : !push_ahead[0]);
+    for (int unsigned c = 0; c < 2; c++) begin
+      push_left_length[c] = push_length - FILL_W'(c);
+      push_left_count[c]  = push_count - COUNT_W'(c);
+
+      // Older entries of equal key stay ahead, and so does a head being
+      // removed. The buffer is sorted, so the entries ahead form a prefix.
+      for (int unsigned i = 0; i < DEPTH; i++) begin
+        push_case_ahead[c][i] = (FILL_W'(i) < push_length) &&
+            (((i == 0) && (c == 1)) || push_before_new[i]);
+      end
+      push_case_inside[c] = 1'b0;
+      for (int unsigned i = 0; i < DEPTH; i++) begin
+        if ((FILL_W'(i) < push_length) && !push_case_ahead[c][i]) begin
+          push_case_inside[c] = 1'b1;
+        end
+      end
+
+      // Insert inside the known entries, or append to a complete group
+      push_case_insert[c] = push_case_inside[c] || ((COUNT_W'(push_length) == push_count) &&
+          ((c == 1) || (push_length < FILL_W'(DEPTH))));
+      push_case_drop[c] = push_case_insert[c] && (c == 0) && (push_length == FILL_W'(DEPTH));
+
+      // Entries with the push in place, one more than the buffer holds
+      for (int unsigned i = 0; i <= DEPTH; i++) begin
+        if ((i < DEPTH) && push_case_ahead[c][i%DEPTH]) begin
+          push_spread[c][i] = push_old[i%DEPTH];
+        end else if ((i == 0) || push_case_ahead[c][(i+DEPTH-1)%DEPTH]) begin
+          push_spread[c][i] = push_entry;
+        end else begin
+          push_spread[c][i] = push_old[(i+DEPTH-1)%DEPTH];
+        end
+      end
+      for (int unsigned i = 0; i < DEPTH; i++) begin
+        push_case_new[c][i] = (c == 1) ? push_spread[c][i+1] : push_spread[c][i];
+      end
+      push_case_length[c] = (push_case_insert[c] && !push_case_drop[c]) ?
+          push_left_length[c] + FILL_W'(1) : push_left_length[c];
+
+      // The last entry of the buffer bounds the known part of the group
+      push_case_set_fence[c] = push_case_insert[c] && (push_case_drop[c] || !push_case_inside[c]);
+      push_case_fence[c] = order_of(push_case_drop[c] ? push_spread[c][DEPTH-1] : push_entry);
+
+      // A dropped or unbuffered entry may still be on its way to the engine.
+      // Only one that comes before the last entry of the group can hide
+      // between reported entries. Both candidates are compared at once.
+      push_case_new_last[c] = (push_left_count[c] == '0) || push_last_before;
+      push_case_outside_entry[c] = order_of(push_case_drop[c] ? push_old[DEPTH-1] : push_entry);
+      push_case_outside[c] = (push_case_drop[c] || !push_case_insert[c]) &&
+          (push_left_count[c] != '0) &&
+          (push_case_drop[c] ? push_dropped_before : push_new_before);
+
+      push_case_head[c] = push_case_insert[c] &&
+          ((c == 1) ? !push_case_ahead[c][1] : !push_case_ahead[c][0]);
+    end
+
+    push_ahead   = push_case_ahead[push_popped];
+    push_insert  = push_case_insert[push_popped];
+    push_drop    = push_case_drop[push_popped];
+    push_outside = push_case_outside[push_popped];
+    push_head    = push_en && (push_popped ? push_case_head[1] : push_case_head[0]);
   end
 
   // --------------------------------------------------------------------------
   // Merge path
   // --------------------------------------------------------------------------
-  release_entry_t              merge_old        [  DEPTH];
+  release_entry_t              merge_old       [  DEPTH];
   logic           [FILL_W-1:0] merge_length;
-  logic                        merge_popped;
-  logic           [FILL_W-1:0] merge_room;
-  logic           [FILL_W-1:0] merge_take;
-  release_entry_t              merge_spread     [DEPTH+1];
-  release_entry_t              merge_new        [  DEPTH];
-  logic           [FILL_W-1:0] merge_new_length;
-  release_order_t              merge_fence;
+  release_entry_t              merge_spread    [DEPTH+1];
+  logic           [FILL_W-1:0] merge_room      [      2];
+  logic           [FILL_W-1:0] merge_take      [      2];
+  logic                        merge_fits      [      2];
+  release_entry_t              merge_new       [      2] [DEPTH];
+  logic           [FILL_W-1:0] merge_new_length[      2];
+  release_order_t              merge_fence     [      2];
+  logic           [HEAD_N-1:0] merge_place     [DEPTH+1];
+  logic           [HEAD_N-1:0] merge_last      [      2];
 
   always_comb begin
     merge_old    = entry_q[merge_group];
-    merge_length = length_q[merge_group];
-    merge_popped = pop_en && (pop_group == merge_group);
-
-    merge_room   = FILL_W'(DEPTH) - merge_length + FILL_W'(merge_popped);
-    merge_take   = (merge_count < merge_room) ? merge_count : merge_room;
+    merge_length = answer_length_q;
 
     // Reported entries after the buffered ones, one more than the buffer holds
     for (int unsigned i = 0; i <= DEPTH; i++) begin
-      merge_spread[i] = merge_old[i%DEPTH];
       for (int unsigned j = 0; j < HEAD_N; j++) begin
-        if (FILL_W'(i) == merge_length + FILL_W'(j)) begin
-          merge_spread[i] = merge_entry[j];
-        end
+        merge_place[i][j] = FILL_W'(i) == merge_length + FILL_W'(j);
+      end
+      merge_spread[i] = (merge_place[i] == '0) ? merge_old[i%DEPTH] : '0;
+      for (int unsigned j = 0; j < HEAD_N; j++) begin
+        merge_spread[i] = merge_spread[i] | (merge_entry[j] & {ENTRY_BITS{merge_place[i][j]}});
       end
     end
-    for (int unsigned i = 0; i < DEPTH; i++) begin
-      merge_new[i] = merge_popped ? merge_spread[i+1] : merge_spread[i];
-    end
-    merge_new_length = merge_length - FILL_W'(merge_popped) + merge_take;
 
-    merge_fence      = order_of(merge_entry[0]);
-    for (int unsigned j = 1; j < HEAD_N; j++) begin
-      if (FILL_W'(j) + FILL_W'(1) == merge_take) begin
-        merge_fence = order_of(merge_entry[j]);
+    // The merge takes at least one entry when the report has one after the
+    // buffer and the buffer has room, which avoids the count on the enable.
+    for (int unsigned c = 0; c < 2; c++) begin
+      merge_room[c] = FILL_W'(DEPTH) - merge_length + FILL_W'(c);
+      merge_take[c] = (merge_count < merge_room[c]) ? merge_count : merge_room[c];
+      merge_fits[c] = merge_any && ((c == 1) || (merge_length != FILL_W'(DEPTH)));
+      for (int unsigned i = 0; i < DEPTH; i++) begin
+        merge_new[c][i] = (c == 1) ? merge_spread[i+1] : merge_spread[i];
+      end
+      merge_new_length[c] = merge_length - FILL_W'(c) + merge_take[c];
+
+      // Last entry taken, the first one when none or one is taken
+      for (int unsigned j = 1; j < HEAD_N; j++) begin
+        merge_last[c][j] = FILL_W'(j) + FILL_W'(1) == merge_take[c];
+      end
+      merge_last[c][0] = merge_last[c][HEAD_N-1:1] == '0;
+      merge_fence[c]   = '0;
+      for (int unsigned j = 0; j < HEAD_N; j++) begin
+        merge_fence[c] = merge_fence[c] |
+            (order_of(merge_entry[j]) & {ORDER_BITS{merge_last[c][j]}});
       end
     end
-  end
-
-  // --------------------------------------------------------------------------
-  // Outside entries of the answered group
-  // --------------------------------------------------------------------------
-  always_comb begin
-    for (int unsigned k = 0; k < OUTSIDE_SLOTS; k++) begin
-      kept_valid[k] = slot_valid_q[retire_group][k] &&
-          !(retire_en && key_le(slot_retire_q[retire_group][k], retire_stamp));
-      kept_entry[k] = slot_entry_q[retire_group][k];
-    end
-    kept_valid[OUTSIDE_SLOTS] = floor_valid_q[retire_group] &&
-        !(retire_en && key_le(floor_retire_q[retire_group], retire_stamp));
-    kept_entry[OUTSIDE_SLOTS] = floor_min_q[retire_group];
   end
 
   // --------------------------------------------------------------------------
   // Group update
   // --------------------------------------------------------------------------
+  // Every group forms its next state for both outcomes of the removal.
+  release_entry_t               entry_next       [GROUPS] [        DEPTH];
+  logic           [ FILL_W-1:0] length_next      [GROUPS];
+  logic           [COUNT_W-1:0] count_next       [GROUPS];
+  release_order_t               fence_next       [GROUPS];
+  release_order_t               last_next        [GROUPS];
+  logic                         slot_valid_next  [GROUPS] [OUTSIDE_SLOTS];
+  release_order_t               slot_entry_next  [GROUPS] [OUTSIDE_SLOTS];
+  key_t                         slot_retire_next [GROUPS] [OUTSIDE_SLOTS];
+  logic                         floor_valid_next [GROUPS];
+  release_order_t               floor_min_next   [GROUPS];
+  key_t                         floor_retire_next[GROUPS];
+
   for (genvar g = 0; g < GROUPS; g++) begin : g_group
-    logic                     popped;
-    logic                     pushed;
-    logic                     merged;
-    logic                     retiring;
-    logic [OUTSIDE_SLOTS-1:0] slot_free;
-    logic [OUTSIDE_SLOTS-1:0] slot_take;
-    logic                     floor_keep;
+    logic                               popped;
+    logic                               pushed;
+    logic                               merged           [2];
+    logic                               retiring;
+    logic           [OUTSIDE_SLOTS-1:0] slot_free;
+    logic           [OUTSIDE_SLOTS-1:0] slot_take;
+    logic                               floor_keep;
+    release_entry_t                     case_entry       [2] [        DEPTH];
+    logic           [       FILL_W-1:0] case_length      [2];
+    logic           [      COUNT_W-1:0] case_count       [2];
+    release_order_t                     case_fence       [2];
+    release_order_t                     case_last        [2];
+    logic                               case_slot_valid  [2] [OUTSIDE_SLOTS];
+    release_order_t                     case_slot_entry  [2] [OUTSIDE_SLOTS];
+    key_t                               case_slot_retire [2] [OUTSIDE_SLOTS];
+    logic                               case_floor_valid [2];
+    release_order_t                     case_floor_min   [2];
+    key_t                               case_floor_retire[2];
 
     assign popped   = pop_en && (pop_group == GROUP_W'(g));
     assign pushed   = push_en && (push_group == GROUP_W'(g));
-    assign merged   = merge_en && (merge_group == GROUP_W'(g)) && (merge_take != '0);
     assign retiring = retire_en && (retire_group == GROUP_W'(g));
 
     // First slot free after this cycle's answer
@@ -252,6 +331,90 @@ module nmt_release_buffer
       floor_keep = floor_valid_q[g] && !(retiring && key_le(floor_retire_q[g], retire_stamp));
     end
 
+    always_comb begin
+      for (int unsigned c = 0; c < 2; c++) begin
+        merged[c]      = merge_en && (merge_group == GROUP_W'(g)) && merge_fits[c];
+
+        // Entries
+        case_entry[c]  = entry_q[g];
+        case_length[c] = length_q[g];
+        if (pushed) begin
+          case_entry[c]  = push_case_new[c];
+          case_length[c] = push_case_length[c];
+        end else if (merged[c]) begin
+          case_entry[c]  = merge_new[c];
+          case_length[c] = merge_new_length[c];
+        end else if (c == 1) begin
+          for (int unsigned i = 0; i + 1 < DEPTH; i++) begin
+            case_entry[c][i] = entry_q[g][i+1];
+          end
+          case_length[c] = length_q[g] - FILL_W'(1);
+        end
+
+        // Logical entry count
+        case_count[c] = count_q[g];
+        if (pushed && (c == 0)) begin
+          case_count[c] = count_q[g] + COUNT_W'(1);
+        end else if ((c == 1) && !pushed) begin
+          case_count[c] = count_q[g] - COUNT_W'(1);
+        end
+
+        // Fence
+        case_fence[c] = fence_q[g];
+        if (pushed && push_case_set_fence[c]) begin
+          case_fence[c] = push_case_fence[c];
+        end else if (merged[c]) begin
+          case_fence[c] = merge_fence[c];
+        end
+
+        // Last entry of the group
+        case_last[c] = last_q[g];
+        if (pushed && push_case_new_last[c]) begin
+          case_last[c] = order_of(push_entry);
+        end
+
+        // Outside entries, kept until the answer to the current push
+        for (int unsigned k = 0; k < OUTSIDE_SLOTS; k++) begin
+          case_slot_valid[c][k]  = slot_valid_q[g][k];
+          case_slot_entry[c][k]  = slot_entry_q[g][k];
+          case_slot_retire[c][k] = slot_retire_q[g][k];
+          if (pushed && push_case_outside[c] && slot_take[k]) begin
+            case_slot_valid[c][k]  = 1'b1;
+            case_slot_entry[c][k]  = push_case_outside_entry[c];
+            case_slot_retire[c][k] = push_entry.key;
+          end else if (slot_free[k]) begin
+            case_slot_valid[c][k] = 1'b0;
+          end
+        end
+        case_floor_min[c]    = floor_min_q[g];
+        case_floor_retire[c] = floor_retire_q[g];
+        if (pushed && push_case_outside[c] && (slot_take == '0)) begin
+          case_floor_valid[c]  = 1'b1;
+          case_floor_retire[c] = push_entry.key;
+          if (!floor_keep || order_before(push_case_outside_entry[c], floor_min_q[g])) begin
+            case_floor_min[c] = push_case_outside_entry[c];
+          end
+        end else begin
+          case_floor_valid[c] = floor_keep;
+        end
+      end
+    end
+
+    // The removal picks the outcome
+    always_comb begin
+      entry_next[g]        = popped ? case_entry[1] : case_entry[0];
+      length_next[g]       = popped ? case_length[1] : case_length[0];
+      count_next[g]        = popped ? case_count[1] : case_count[0];
+      fence_next[g]        = popped ? case_fence[1] : case_fence[0];
+      last_next[g]         = popped ? case_last[1] : case_last[0];
+      slot_valid_next[g]   = popped ? case_slot_valid[1] : case_slot_valid[0];
+      slot_entry_next[g]   = popped ? case_slot_entry[1] : case_slot_entry[0];
+      slot_retire_next[g]  = popped ? case_slot_retire[1] : case_slot_retire[0];
+      floor_valid_next[g]  = popped ? case_floor_valid[1] : case_floor_valid[0];
+      floor_min_next[g]    = popped ? case_floor_min[1] : case_floor_min[0];
+      floor_retire_next[g] = popped ? case_floor_retire[1] : case_floor_retire[0];
+    end
+
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         length_q[g]      <= '0;
@@ -261,60 +424,93 @@ module nmt_release_buffer
           slot_valid_q[g][k] <= 1'b0;
         end
       end else begin
-        // Entries
-        if (pushed) begin
-          entry_q[g]  <= push_new;
-          length_q[g] <= push_new_length;
-        end else if (merged) begin
-          entry_q[g]  <= merge_new;
-          length_q[g] <= merge_new_length;
-        end else if (popped) begin
-          for (int unsigned i = 0; i + 1 < DEPTH; i++) begin
-            entry_q[g][i] <= entry_q[g][i+1];
-          end
-          length_q[g] <= length_q[g] - FILL_W'(1);
-        end
-
-        // Logical entry count
-        if (pushed && !popped) begin
-          count_q[g] <= count_q[g] + COUNT_W'(1);
-        end else if (popped && !pushed) begin
-          count_q[g] <= count_q[g] - COUNT_W'(1);
-        end
-
-        // Fence
-        if (pushed && push_set_fence) begin
-          fence_q[g] <= push_fence;
-        end else if (merged) begin
-          fence_q[g] <= merge_fence;
-        end
-
-        // Last entry of the group
-        if (pushed && push_new_last) begin
-          last_q[g] <= order_of(push_entry);
-        end
-
-        // Outside entries, kept until the answer to the current push
-        for (int unsigned k = 0; k < OUTSIDE_SLOTS; k++) begin
-          if (pushed && push_outside && slot_take[k]) begin
-            slot_valid_q[g][k]  <= 1'b1;
-            slot_entry_q[g][k]  <= push_outside_entry;
-            slot_retire_q[g][k] <= push_entry.key;
-          end else if (slot_free[k]) begin
-            slot_valid_q[g][k] <= 1'b0;
-          end
-        end
-        if (pushed && push_outside && (slot_take == '0)) begin
-          floor_valid_q[g]  <= 1'b1;
-          floor_retire_q[g] <= push_entry.key;
-          if (!floor_keep || order_before(push_outside_entry, floor_min_q[g])) begin
-            floor_min_q[g] <= push_outside_entry;
-          end
-        end else begin
-          floor_valid_q[g] <= floor_keep;
-        end
+        entry_q[g]        <= entry_next[g];
+        length_q[g]       <= length_next[g];
+        count_q[g]        <= count_next[g];
+        fence_q[g]        <= fence_next[g];
+        last_q[g]         <= last_next[g];
+        slot_valid_q[g]   <= slot_valid_next[g];
+        slot_entry_q[g]   <= slot_entry_next[g];
+        slot_retire_q[g]  <= slot_retire_next[g];
+        floor_valid_q[g]  <= floor_valid_next[g];
+        floor_min_q[g]    <= floor_min_next[g];
+        floor_retire_q[g] <= floor_retire_next[g];
       end
     end
+  end
+
+  // --------------------------------------------------------------------------
+  // Held push group
+  // --------------------------------------------------------------------------
+  // The push compares start from flops, because the held group register
+  // drives the wide entry select and reaches them late. The ranks, fill and
+  // last entry of the group held in the next cycle are picked from the next
+  // state.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_length_q   <= '0;
+      held_count_q    <= '0;
+      held_last_q     <= last_q[push_next_group];
+      held_tail_key_q <= entry_q[push_next_group][DEPTH-1].key;
+      for (int unsigned i = 0; i < DEPTH; i++) begin
+        held_rank_q[i] <= entry_q[push_next_group][i].rank;
+      end
+    end else begin
+      held_length_q   <= length_next[push_next_group];
+      held_count_q    <= count_next[push_next_group];
+      held_last_q     <= last_next[push_next_group];
+      held_tail_key_q <= entry_next[push_next_group][DEPTH-1].key;
+      for (int unsigned i = 0; i < DEPTH; i++) begin
+        held_rank_q[i] <= entry_next[push_next_group][i].rank;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Answered group
+  // --------------------------------------------------------------------------
+  // The fence, the outside entries and whether the buffer holds only part
+  // of the group are picked for the group answered in the next cycle from
+  // the next state, so that the merge starts from flops instead of a wide
+  // group select.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      answer_fence_q        <= fence_q[next_group];
+      answer_partial_q      <= 1'b0;
+      answer_length_q       <= '0;
+      answer_slot_entry_q   <= slot_entry_q[next_group];
+      answer_slot_retire_q  <= slot_retire_q[next_group];
+      answer_floor_valid_q  <= 1'b0;
+      answer_floor_min_q    <= floor_min_q[next_group];
+      answer_floor_retire_q <= floor_retire_q[next_group];
+      for (int unsigned k = 0; k < OUTSIDE_SLOTS; k++) begin
+        answer_slot_valid_q[k] <= 1'b0;
+      end
+    end else begin
+      answer_fence_q        <= fence_next[next_group];
+      answer_partial_q      <= COUNT_W'(length_next[next_group]) != count_next[next_group];
+      answer_length_q       <= length_next[next_group];
+      answer_slot_valid_q   <= slot_valid_next[next_group];
+      answer_slot_entry_q   <= slot_entry_next[next_group];
+      answer_slot_retire_q  <= slot_retire_next[next_group];
+      answer_floor_valid_q  <= floor_valid_next[next_group];
+      answer_floor_min_q    <= floor_min_next[next_group];
+      answer_floor_retire_q <= floor_retire_next[next_group];
+    end
+  end
+
+  assign answer_fence   = answer_fence_q;
+  assign answer_partial = answer_partial_q;
+
+  always_comb begin
+    for (int unsigned k = 0; k < OUTSIDE_SLOTS; k++) begin
+      kept_valid[k] = answer_slot_valid_q[k] &&
+          !(retire_en && key_le(answer_slot_retire_q[k], retire_stamp));
+      kept_entry[k] = answer_slot_entry_q[k];
+    end
+    kept_valid[OUTSIDE_SLOTS] = answer_floor_valid_q &&
+        !(retire_en && key_le(answer_floor_retire_q, retire_stamp));
+    kept_entry[OUTSIDE_SLOTS] = answer_floor_min_q;
   end
 
 endmodule

@@ -90,17 +90,31 @@ module nmt_release_core
       GROUP_W'(bus.push_id[FLOW_GROUP_W-1:0]);
 
   // The insert waits one cycle when a head report of its group is being
-  // merged, because both write the same buffer.
-  assign insert_en = stage_valid_q && push_queue_ready &&
-      !(resp_head_valid_q && (resp_group_q == stage_group_q));
-  assign push_group = stage_group_q;
-  assign push_entry = stage_entry_q;
+  // merged, because both write the same buffer. The clash is registered
+  // from the next response and the next held push, because both group
+  // registers drive wide selects and reach this compare late.
+  logic               merge_clash_q;
+  logic [GROUP_W-1:0] push_next_group;
+
+  assign insert_en       = stage_valid_q && push_queue_ready && !merge_clash_q;
+  assign push_group      = stage_group_q;
+  assign push_entry      = stage_entry_q;
 
   // A push is taken only while the request queue has room for it and for
   // the one held here, so that a held push waits at most for a merge.
-  assign push_room = 32'(push_queue_level) + 2 <= REQUEST_DEPTH;
-  assign bus.push_ready = rst_n && bus.init_done && push_room && (!stage_valid_q || insert_en);
-  assign push_fire = bus.push_valid && bus.push_ready;
+  assign push_room       = 32'(push_queue_level) + 2 <= REQUEST_DEPTH;
+  assign bus.push_ready  = rst_n && bus.init_done && push_room && (!stage_valid_q || insert_en);
+  assign push_fire       = bus.push_valid && bus.push_ready;
+  assign push_next_group = push_fire ? accept_group : stage_group_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      merge_clash_q <= 1'b0;
+    end else begin
+      merge_clash_q <= list_bus.rsp_valid && list_bus.head_valid &&
+          (list_bus.rsp_parent == push_next_group);
+    end
+  end
 
   // The push count leaves from a flop, one cycle after the push, because
   // push_ready is too late in the cycle to drive an output.
@@ -143,17 +157,19 @@ module nmt_release_core
   logic           [GROUP_W-1:0] pop_group;
   logic                         push_head;
   logic                         merge_en;
-  release_entry_t               merge_entry [ RELEASE_HEAD_N];
+  release_entry_t               merge_entry    [ RELEASE_HEAD_N];
   logic           [ FILL_W-1:0] merge_count;
+  logic                         merge_any;
   logic                         retire_en;
-  logic                         kept_valid  [OUTSIDE_SLOTS+1];
-  release_order_t               kept_entry  [OUTSIDE_SLOTS+1];
-  logic                         head_valid  [         GROUPS];
-  release_entry_t               head_entry  [         GROUPS];
-  logic                         unknown     [         GROUPS];
-  logic           [ FILL_W-1:0] group_length[         GROUPS];
-  logic           [COUNT_W-1:0] group_count [         GROUPS];
-  release_order_t               group_fence [         GROUPS];
+  logic                         kept_valid     [OUTSIDE_SLOTS+1];
+  release_order_t               kept_entry     [OUTSIDE_SLOTS+1];
+  logic                         head_valid     [         GROUPS];
+  release_entry_t               head_entry     [         GROUPS];
+  logic                         unknown        [         GROUPS];
+  logic           [ FILL_W-1:0] group_length   [         GROUPS];
+  logic           [COUNT_W-1:0] group_count    [         GROUPS];
+  release_order_t               fence;
+  logic                         answer_partial;
 
   nmt_release_buffer #(
       .GROUPS (GROUPS),
@@ -163,29 +179,33 @@ module nmt_release_core
       .COUNT_W(COUNT_W),
       .FILL_W (FILL_W)
   ) u_buffer (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .pop_en      (pop_en),
-      .pop_group   (pop_group),
-      .push_en     (insert_en),
-      .push_group  (push_group),
-      .push_entry  (push_entry),
-      .push_head   (push_head),
-      .merge_en    (merge_en),
-      .merge_group (resp_group_q),
-      .merge_entry (merge_entry),
-      .merge_count (merge_count),
-      .retire_en   (retire_en),
-      .retire_group(resp_group_q),
-      .retire_stamp(resp_entry_q.key),
-      .head_valid  (head_valid),
-      .head_entry  (head_entry),
-      .unknown     (unknown),
-      .length      (group_length),
-      .count       (group_count),
-      .fence       (group_fence),
-      .kept_valid  (kept_valid),
-      .kept_entry  (kept_entry)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .pop_en         (pop_en),
+      .pop_group      (pop_group),
+      .push_en        (insert_en),
+      .push_group     (push_group),
+      .push_next_group(push_next_group),
+      .push_entry     (push_entry),
+      .push_head      (push_head),
+      .merge_en       (merge_en),
+      .merge_group    (resp_group_q),
+      .merge_entry    (merge_entry),
+      .merge_count    (merge_count),
+      .merge_any      (merge_any),
+      .retire_en      (retire_en),
+      .retire_group   (resp_group_q),
+      .retire_stamp   (resp_entry_q.key),
+      .next_group     (list_bus.rsp_parent),
+      .head_valid     (head_valid),
+      .head_entry     (head_entry),
+      .unknown        (unknown),
+      .length         (group_length),
+      .count          (group_count),
+      .answer_fence   (fence),
+      .answer_partial (answer_partial),
+      .kept_valid     (kept_valid),
+      .kept_entry     (kept_entry)
   );
 
   // --------------------------------------------------------------------------
@@ -318,10 +338,7 @@ module nmt_release_core
 
   // An answered push brings every outside entry kept until it into the
   // engine, and so into this and later head reports.
-  release_order_t fence;
-
   assign retire_en = resp_valid_q && (resp_op_q == OL_PUSH);
-  assign fence     = group_fence[resp_group_q];
 
   // Reported entries after the fence and not after any entry still in
   // flight follow the buffer without a gap. Every reported entry is compared
@@ -367,9 +384,9 @@ module nmt_release_core
     end
   end
 
-  assign merge_en = resp_head_valid_q &&
-      (COUNT_W'(group_length[resp_group_q]) != group_count[resp_group_q]);
+  assign merge_en    = resp_head_valid_q && answer_partial;
   assign merge_count = FILL_W'(merge_total);
+  assign merge_any   = follows != '0;
 
   // --------------------------------------------------------------------------
   // Group-head selector

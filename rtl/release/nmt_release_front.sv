@@ -158,6 +158,8 @@ module nmt_release_front
   // are a prefix of the history, newest first.
   cycle_t                     gap           [FRONT_HISTORY];
   cycle_t                     nearest_gap;
+  logic   [FRONT_HISTORY-1:0] nearest_pick;
+  logic                       nearest_later;
   logic                       nearest_valid;
   logic   [FRONT_HISTORY-1:0] oldest_ahead;
   logic   [FRONT_HISTORY-1:0] next_cycle;
@@ -190,12 +192,17 @@ module nmt_release_front
       oldest_ahead[i] = ahead[i] && ((i + 1 == FRONT_HISTORY) || !ahead[(i+1)%FRONT_HISTORY]);
     end
 
+    // The oldest flag wins, and the pick is an AND-OR of one-hot flags
+    nearest_later = 1'b0;
+    for (int i = FRONT_HISTORY - 1; i >= 0; i--) begin
+      nearest_pick[i] = oldest_ahead[i] && !nearest_later;
+      nearest_later   = nearest_later || oldest_ahead[i];
+    end
+
     nearest_valid = ahead != '0;
     nearest_gap   = '0;
     for (int unsigned i = 0; i < FRONT_HISTORY; i++) begin
-      if (oldest_ahead[i]) begin
-        nearest_gap = gap[i];
-      end
+      nearest_gap = nearest_gap | (gap[i] & {CYCLE_W{nearest_pick[i]}});
     end
 
     // A step of 2^j cycles stays short of the nearest target
@@ -217,8 +224,15 @@ module nmt_release_front
   logic        [FRONT_HISTORY-1:0] newest_clear;
   logic        [FRONT_HISTORY-1:0] clear_newer;
   logic        [      STRIDES-1:0] longest_stride;
+  logic        [      STRIDES-1:0] stride_pick;
+  logic                            stride_later;
   logic                            clear_any;
   logic                            next_any;
+  logic                            stride_any;
+  logic        [FRONT_HISTORY-1:0] history_pick;
+  logic        [FRONT_HISTORY-1:0] history_due;
+  logic        [      STRIDES-1:0] stride_take;
+  logic                            step_take;
   cycle_t                          move_cycle;
   front_time_t                     move_time;
   logic        [   TIME_INC_W-1:0] move_inc;
@@ -235,49 +249,51 @@ module nmt_release_front
     for (int unsigned j = 0; j < STRIDES; j++) begin
       longest_stride[j] = stride_clear[j] && ((j + 1 == STRIDES) || !stride_clear[(j+1)%STRIDES]);
     end
+    stride_later = 1'b0;
+    for (int j = STRIDES - 1; j >= 0; j--) begin
+      stride_pick[j] = longest_stride[j] && !stride_later;
+      stride_later   = stride_later || longest_stride[j];
+    end
     clear_any  = clear != '0;
     next_any   = (oldest_ahead & next_cycle) != '0;
+    stride_any = stride_clear != '0;
 
-    move_cycle = cycle_q;
-    move_time  = time_q;
-    move_inc   = inc_q;
-    move_due   = 1'b0;
-    if (clear_any) begin
-      for (int unsigned i = 0; i < FRONT_HISTORY; i++) begin
-        if (newest_clear[i]) begin
-          if ((i != 0) && follows_q[i-1]) begin
-            move_cycle = history_cycle_q[(i+FRONT_HISTORY-1)%FRONT_HISTORY];
-            move_time = history_time_q[(i+FRONT_HISTORY-1)%FRONT_HISTORY];
-            move_inc = history_inc_q[(i+FRONT_HISTORY-1)%FRONT_HISTORY];
-            move_due   = head_due[(i+FRONT_HISTORY-1)%FRONT_HISTORY] &&
-                (head_first || !push_due[(i+FRONT_HISTORY-1)%FRONT_HISTORY]);
-          end else begin
-            move_cycle = history_cycle_q[i];
-            move_time  = history_time_q[i];
-            move_inc   = history_inc_q[i];
-          end
-        end
+    // Kept target taken, and whether the head is first due there
+    for (int unsigned i = 0; i < FRONT_HISTORY; i++) begin
+      if (clear_any) begin
+        history_due[i] = (i + 1 < FRONT_HISTORY) && newest_clear[(i+1)%FRONT_HISTORY] &&
+            follows_q[i];
+        history_pick[i] = history_due[i] || (newest_clear[i] && !((i != 0) &&
+            follows_q[(i+FRONT_HISTORY-1)%FRONT_HISTORY]));
+      end else begin
+        history_due[i]  = next_any && nearest_pick[i];
+        history_pick[i] = history_due[i];
       end
-    end else if (next_any) begin
-      for (int unsigned i = 0; i < FRONT_HISTORY; i++) begin
-        if (oldest_ahead[i]) begin
-          move_cycle = history_cycle_q[i];
-          move_time  = history_time_q[i];
-          move_inc   = history_inc_q[i];
-          move_due   = head_due[i] && (head_first || !push_due[i]);
-        end
-      end
-    end else if (stride_clear != '0) begin
-      for (int unsigned j = 0; j < STRIDES; j++) begin
-        if (longest_stride[j]) begin
-          move_cycle = cycle_q + CYCLE_W'(64'd1 << j);
-          move_time  = stride_time[j];
-        end
-      end
-    end else begin
-      move_cycle = cycle_q + CYCLE_W'(1);
-      move_time  = stride_time[0];
-      move_due   = head_due[FRONT_HISTORY] && (head_first || !push_due[FRONT_HISTORY]);
+    end
+    for (int unsigned j = 0; j < STRIDES; j++) begin
+      stride_take[j] = !clear_any && !next_any && stride_any && stride_pick[j];
+    end
+    step_take  = !clear_any && !next_any && !stride_any;
+
+    // Every choice is a one-hot AND-OR of flags already computed
+    move_cycle = '0;
+    move_time  = '0;
+    move_inc   = '0;
+    move_due   = step_take && head_due[FRONT_HISTORY] && (head_first || !push_due[FRONT_HISTORY]);
+    for (int unsigned i = 0; i < FRONT_HISTORY; i++) begin
+      move_cycle = move_cycle | (history_cycle_q[i] & {CYCLE_W{history_pick[i]}});
+      move_time  = move_time | (history_time_q[i] & {FRONT_TIME_W{history_pick[i]}});
+      move_inc   = move_inc | (history_inc_q[i] & {TIME_INC_W{history_pick[i]}});
+      move_due   = move_due || (history_due[i] && head_due[i] && (head_first || !push_due[i]));
+    end
+    for (int unsigned j = 0; j < STRIDES; j++) begin
+      move_cycle = move_cycle | ((cycle_q + CYCLE_W'(64'd1 << j)) &
+          {CYCLE_W{stride_take[j] || ((j == 0) && step_take)}});
+      move_time = move_time | (stride_time[j] &
+          {FRONT_TIME_W{stride_take[j] || ((j == 0) && step_take)}});
+    end
+    if (history_pick == '0) begin
+      move_inc = inc_q;
     end
   end
 
@@ -288,15 +304,22 @@ module nmt_release_front
   logic   [FRONT_HISTORY-1:0] bound_hit;
   logic                       bound_take;
   cycle_t                     bound_cycle;
+  logic   [FRONT_HISTORY-1:0] bound_pick;
+  logic                       bound_later;
 
   always_comb begin
-    bound_cycle = cycle_q;
     for (int unsigned i = 0; i < FRONT_HISTORY; i++) begin
       bound_hit[i] = ahead[i] && slot_valid && head_due[i] && (head_first || !push_due[i]) &&
           cycle_le(history_cycle_q[i], slot_floor);
-      if (bound_hit[i]) begin
-        bound_cycle = history_cycle_q[i];
-      end
+    end
+    bound_later = 1'b0;
+    for (int i = FRONT_HISTORY - 1; i >= 0; i--) begin
+      bound_pick[i] = bound_hit[i] && !bound_later;
+      bound_later   = bound_later || bound_hit[i];
+    end
+    bound_cycle = '0;
+    for (int unsigned i = 0; i < FRONT_HISTORY; i++) begin
+      bound_cycle = bound_cycle | (history_cycle_q[i] & {CYCLE_W{bound_pick[i]}});
     end
     bound_take = !hold && (bound_hit != '0);
   end
