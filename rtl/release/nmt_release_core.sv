@@ -166,8 +166,11 @@ module nmt_release_core
   logic                         head_valid     [         GROUPS];
   release_entry_t               head_entry     [         GROUPS];
   logic                         unknown        [         GROUPS];
+  // Only the bound checker reads the group fill.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic           [ FILL_W-1:0] group_length   [         GROUPS];
   logic           [COUNT_W-1:0] group_count    [         GROUPS];
+  /* verilator lint_on UNUSEDSIGNAL */
   release_order_t               fence;
   logic                         answer_partial;
 
