@@ -292,20 +292,25 @@ Push intake         No compare. The key is rounded up at 24 bits and
 Push insert         Held push key with every buffered key of its group, and
                     the push and the last buffered entry with the group's last
                     entry. The entries ahead of the push form a prefix, so the
-                    insert position needs no count.
+                    insert position needs no count. The keys, fill and last
+                    entry of the held push's group are registered one cycle
+                    ahead from the buffer's next state.
 Head-report merge   Every reported entry with the fence and with every kept
                     outside entry, and every kept entry's stamp with the
                     answered push. The first entry after the fence selects the
-                    entries appended to the buffer.
+                    entries appended to the buffer. The fence, kept entries
+                    and fill of the answered group are registered one cycle
+                    ahead from the buffer's next state, and so is the clash
+                    of the held push with the head report.
 Selector, stage 1   All pairs of heads in a block of eight groups
 Selector, stage 2   All pairs of block winners and the late push, and every
                     candidate with the time base, with each kept target, with
                     each stride of the increment and with the held push
 Removal and list    No compare. One-hot picks of the stage 2 flags for the
 time                winner, a 16-way priority encode of the clear targets,
-                    and the removal, which arrives late in the cycle, so the
-                    push and merge paths build their result on the buffer
-                    before it and shift by one entry at the end.
+                    and the removal, which arrives late in the cycle. The push
+                    and merge paths and every group's next state are built
+                    for both outcomes, and the removal picks one at the flops.
 Visibility cycle    First-due cycle with the slot floor, kept as a register,
                     and the sums of both outcomes formed beside it
 =================== ===========================================================
