@@ -644,23 +644,20 @@ fails for the reason given here and on nothing else.
        routing of pnr-unit-weight was killed out of memory at 12.3 GB beside
        other layouts. pnr-unit-olist, -release, -sched, -vtime, -evt and
        -ctl were not run, because their synthesis did not complete or
-       failed its timing, or their size did not fit the machine's memory
+       failed its timing when the layouts were started, or their size did not fit the machine's memory
        and time beside the others. Figures in Normanton-TM Synthesis and
        Timing, sections 4 and 5.
-   * - Scheduler request timing
-     - Missed at synthesis. make synth-unit-sched gives -94.3 ps from the
-       refill head register to the bound entry of the flow-list request
-       (rank F + 64 x w^-1, 41 cells in one cycle) and -77.1 ps from the
-       root's class choice to the pending-set counter event, a path from
-       input to output that crosses the unit in one cycle.
-   * - Release list timing and size
-     - Missed at synthesis. make synth-unit-release (the unit without its
-       list engine, 4,096 flows and 16 tenants) gives 187,657 cells and
-       13,014 flops with worst setup slack -258.5 ps, from the list time of
-       the front through 62 cells to the insert and retire choices of the
-       group buffer entries (7,031 failing endpoints). Its size does not
-       shrink with the number of tenants, and a layout of it does not fit
-       the machine.
+   * - Scheduler and release list timing margin
+     - Met at synthesis with too little margin for a layout. make
+       synth-unit-sched gives +132.0 ps from the refill head pointer to the
+       flow-list request (38 cells in the cycle the request leaves), and
+       make synth-unit-release (the unit without its list engine, 4,096
+       flows and 16 tenants) +56.1 ps from the list time of the front to the
+       head of the group buffer (58 cells). Neither has been laid out.
+       nmt_release synthesizes to 186,298 cells and 13,906 flops, set by
+       the package constants of its buffers, history and selector rather
+       than by a unit parameter, so a layout of it does not fit the
+       machine.
    * - Interface outputs passed to units that do not drive them
      - With the hierarchy kept, as the flow reads the design, nmt_sched
        passes whole client modports of its event, release and root

@@ -196,23 +196,25 @@ synth-unit-ctl     51,434    5,413      34     +404.8     ``listing_lag`` to the
                                                           alarm flops
 synth-unit-evt     86,833    14,647     8      +194.3
 synth-unit-flowtab 23,112    2,066      224    +1,118.2
-synth-unit-release 187,657   13,014     0      -258.5     list time to the group
-                                                          buffer, 62 cells
+synth-unit-release 186,298   13,906     0      +56.1      list time to the group
+                                                          buffer head, 58 cells
 synth-unit-root    69,165    5,894      0      +313.3     ``rst_n`` to the in-flight
                                                           counts
-synth-unit-sched   56,030    7,442      5      -94.3      refill head to the
-                                                          flow-list request, 41 cells
+synth-unit-sched   55,928    7,443      5      +132.0     refill head to the
+                                                          flow-list request, 38 cells
 synth-unit-shaper  53,324    13,195     0      +746.1
 synth-unit-vtime   74,136    12,840     0      +548.6     ``rst_n`` to ``rsp_valid``
 synth-unit-weight  39,089    4,039      16     +1,039.6
 ================== ========= ========== ====== ========== ============================
 
-In nmt_release the list time of the front feeds the insert and retire
-choices of every group buffer entry in one cycle, and in nmt_sched the bound
-entry of the refill request (rank F + 64 x w^-1) and the pending-set counter
-event are computed in the cycle the request leaves. Both are listed in the
-Normanton-TM Known Issues. The register file and the command unit were
-taken after the starvation alarm left nmt_ctl from a flop. At 16 tenants
+Every path has positive slack, but nmt_release (+56.1 ps) and nmt_sched
+(+132.0 ps) leave less than the wire delay that a layout adds. In
+nmt_release the list-time decision of the front still reaches the removal
+choice of the group buffer in one cycle, and in nmt_sched the flow-list
+request is computed from the refill head pointer in the cycle it leaves.
+The register file and the command unit were taken after the starvation
+alarm left nmt_ctl from a flop, and the scheduler after its pending-set
+counter pulse did the same. At 16 tenants
 the tag and shaper tables stay below the macro threshold and are built from
 flops.
 
@@ -275,7 +277,8 @@ pnr-unit-weight     Not completed. The detailed routing was killed out of
                     memory at 12.3 GB while other layouts ran beside it.
 pnr-unit-olist,     Not run. Their synthesis did not complete (olist, killed
 -release, -sched,   after 90 minutes in technology mapping) or failed its
--vtime, -evt, -ctl  timing (release, sched), or the layout did not fit the
+-vtime, -evt, -ctl  timing when the layouts were started (release, sched),
+                    or the layout did not fit the
                     machine's memory and time beside the others (vtime,
                     evt, ctl).
 Gate-level test of  Not yet written.

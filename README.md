@@ -102,7 +102,7 @@ slot for the block.
 | Full-size block, slow corner after synthesis | `make synth` | Not completed (see doc/synthesis.rst, section 5) |
 | Unit layouts, every net routed, no DRC, setup and hold at both corners | `make pnr` | Not met: `make pnr-unit-csr` and `make pnr-unit-shaper` pass (worst slack +26.0 ps and +41.6 ps, fast-corner hold), `make pnr-unit-root` and `make pnr-unit-flowtab` fail, the other units not completed or not run |
 | Reduced flow-list engine after synthesis | `make synth-unit-olist` | Not completed, target 250,000 cells not measured |
-| Units after synthesis, slow corner, at their layout sizes | `make synth-unit-<unit>` | Worst setup slack from -258.5 ps (release) and -94.3 ps (sched) to +1,118.2 ps (flowtab); doc/synthesis.rst, section 4.1 |
+| Units after synthesis, slow corner, at their layout sizes | `make synth-unit-<unit>` | Worst setup slack from +56.1 ps (release) to +1,118.2 ps (flowtab), every unit whose synthesis completed; doc/synthesis.rst, section 4.1 |
 | Planted faults | `make mutants` | 45 rows; the target fails unless every row is killed by its test, proved equivalent by eqy (m021) or waived (m017, m060) |
 
 `make synth` synthesizes and times the whole block at full size. The block
