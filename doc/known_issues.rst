@@ -627,10 +627,11 @@ fails for the reason given here and on nothing else.
        from unknown state in Icarus.
    * - Full-size synthesis (make synth)
      - Not completed. The flow's synthesis of the whole block at full size
-       was stopped after 20 minutes in its check pass on one run and was
-       killed out of memory after 17 minutes (10.6 GB) on another, while
-       unit layouts ran beside it, so the full-size timing and cell count
-       are not known (Normanton-TM Synthesis and Timing, section 5). The
+       was stopped after 20 minutes in its check pass on one run, was
+       killed out of memory after 17 minutes (10.6 GB) on another while
+       unit layouts ran beside it, and was stopped in its coarse
+       optimization at 10.1 GB on a third to free memory for other runs,
+       so the full-size timing and cell count are not known (Normanton-TM Synthesis and Timing, section 5). The
        target fails until it completes with no negative slack.
    * - Unit layouts (make pnr)
      - Not met. Of the eleven unit layouts, pnr-unit-csr and
@@ -640,7 +641,9 @@ fails for the reason given here and on nothing else.
        and after 14,651 hold buffers met hold the detailed placement
        failed (DPL-0036). pnr-unit-flowtab fails: the power grid finds no
        channel between the 224 macros with a 2 um halo (PDN-0179), and a
-       5 um halo leaves no room for the cells (MPL-0065). The detailed
+       5 um halo leaves no room for the cells (MPL-0065), and with a 3 um
+       halo 3,093 hold violations of up to -834.3 ps remain after the clock
+       tree on the flops that take the macros' read data. The detailed
        routing of pnr-unit-weight was killed out of memory at 12.3 GB beside
        other layouts. pnr-unit-olist, -release, -sched, -vtime, -evt and
        -ctl were not run, because their synthesis did not complete or

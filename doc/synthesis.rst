@@ -262,7 +262,11 @@ synth               Not completed. The first run was stopped after 20 minutes
                     in the check pass of synthesis on the full-size list
                     engines (the row-wide cells are now cut first), and the
                     second was killed out of memory after 17 minutes of
-                    synthesis, at 10.6 GB, while layouts ran beside it.
+                    synthesis, at 10.6 GB, while layouts ran beside it. The
+                    third read and cut the design in 20 minutes (3.8 GB)
+                    and was stopped after 19 minutes of synthesis, in its
+                    coarse optimization at 10.1 GB, to leave the memory to
+                    the test runs of the landing.
 pnr-unit-root       Failed. After the clock tree, 3,741 inputs needed up to
                     349 ps of hold delay. With the flow's repair the resizer
                     stopped at its share of buffers with -108.6 ps of hold
@@ -272,7 +276,12 @@ pnr-unit-root       Failed. After the clock tree, 3,741 inputs needed up to
 pnr-unit-flowtab    Failed. The power grid could not be laid through the
                     channels between the 224 macros (PDN-0179) with a halo of
                     2 um, and with a halo of 5 um the cells no longer fit
-                    beside the macros (MPL-0065).
+                    beside the macros (MPL-0065). A run with a halo of 3 um
+                    passed both, and after the clock tree 3,093 hold
+                    violations were left at up to -834.3 ps on the flops
+                    that take the macros' read data (stage1_data), which
+                    the repair could not mend. The configuration keeps the
+                    2 um halo.
 pnr-unit-weight     Not completed. The detailed routing was killed out of
                     memory at 12.3 GB while other layouts ran beside it.
 pnr-unit-olist,     Not run. Their synthesis did not complete (olist, killed
