@@ -214,7 +214,9 @@ choice of the group buffer in one cycle, and in nmt_sched the flow-list
 request is computed from the refill head pointer in the cycle it leaves.
 The register file and the command unit were taken after the starvation
 alarm left nmt_ctl from a flop, and the scheduler after its pending-set
-counter pulse did the same. At 16 tenants
+counter pulse did the same. The register file was not synthesized again
+after that last change, which moved the counter's input flop into
+nmt_sched. At 16 tenants
 the tag and shaper tables stay below the macro threshold and are built from
 flops.
 
